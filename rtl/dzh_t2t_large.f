@@ -17,6 +17,7 @@ rtl/lib/dzh_sync_bits.sv
 rtl/lib/dzh_sync_pulse.sv
 rtl/lib/dzh_ram_sp.sv
 rtl/lib/dzh_ram_1r1w.sv
+rtl/lib/dzh_csr_read.sv
 rtl/pcs_rx/dzh_pcs_rx_pkg.sv
 rtl/pcs_rx/dzh_pcs_rx_gearbox.sv
 rtl/pcs_rx/dzh_pcs_rx_lock.sv

@@ -8,3 +8,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_rxinfo_if.sv" -match "*'rx_bytes'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_tx_if.sv" -match "*'fcs_waiting'*"
 // no unit reads the running time itself, only the frame timestamps taken from it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_ts_if.sv" -match "*'now'*"
+// the read stage takes the whole request and ignores its write data
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/dzh_csr_read.sv" -match "*'req'*"

@@ -280,20 +280,14 @@ module dzh_mac_rx
   localparam int COUNTERS = 7;
 
   logic [COUNTERS-1:0][31:0] counters;
-  logic                      read_hit;
+  logic [  CSR_AW-1:0]       read_addr;
   logic [        31:0]       read_value;
-  logic [        31:0]       rdata;
   logic [        15:0]       read_offset;
-
-  assign read_offset = csr.req.addr - ADDR_MAX_LEN;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      max_len <= OFS_W'(MAC_RX_MAX_LEN_RESET);
+      max_len  <= OFS_W'(MAC_RX_MAX_LEN_RESET);
       counters <= '0;
-      read_hit <= 1'b0;
-      read_value <= '0;
-      rdata <= '0;
     end else begin
       if (csr.req.valid && csr.req.write && csr.req.addr == ADDR_MAX_LEN) begin
         max_len <= csr.req.wdata[MAC_RX_MAX_LEN_BYTES_LSB+:OFS_W];
@@ -301,19 +295,27 @@ module dzh_mac_rx
       if (verdict.valid) begin
         counters[verdict.reason] <= counters[verdict.reason] + 32'd1;
       end
-
-      read_hit <= csr.req.valid && !csr.req.write;
-      if (csr.req.addr == ADDR_MAX_LEN) begin
-        read_value <= 32'(max_len);
-      end else if (read_offset < 16'h20 && read_offset[1:0] == 2'b00) begin
-        read_value <= counters[read_offset[4:2]-3'd1];
-      end else begin
-        read_value <= '0;
-      end
-      rdata <= read_hit ? read_value : '0;
     end
   end
 
-  assign csr.rdata[CSR_T_MAC_RX+PORT] = rdata;
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_MAC_RX+PORT])
+  );
+
+  assign read_offset = read_addr - ADDR_MAX_LEN;
+
+  always_comb begin
+    read_value = '0;
+    if (read_addr == ADDR_MAX_LEN) begin
+      read_value = 32'(max_len);
+    end else if (read_offset < 16'h20 && read_offset[1:0] == 2'b00) begin
+      read_value = counters[read_offset[4:2]-3'd1];
+    end
+  end
 
 endmodule

@@ -32,9 +32,8 @@ module dzh_pcs_rx_regs
   logic              empty_q;
   logic [       1:0] lock_lost_q;
   logic              own;
-  logic              read_q;
-  logic [       5:0] offset_q;
-  logic [CSR_DW-1:0] rdata_q;
+  logic [CSR_AW-1:0] read_addr;
+  logic [CSR_DW-1:0] read_value;
   logic [CSR_DW-1:0] status;
 
   assign own = csr.req.valid && csr.req.addr[CSR_AW-1:6] == BASE[CSR_AW-1:6];
@@ -103,41 +102,40 @@ module dzh_pcs_rx_regs
   end
 
   // reads, two cycles after the request
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_q   <= 1'b0;
-      offset_q <= '0;
-      rdata_q  <= '0;
-    end else begin
-      read_q   <= own && !csr.req.write;
-      offset_q <= csr.req.addr[5:0];
-      rdata_q  <= '0;
-      if (read_q) begin
-        case (offset_q)
-          PCS_RX_CTRL[5:0]: rdata_q[PCS_RX_CTRL_RATE_LSB] <= rate_25g;
-          PCS_RX_LOCK[5:0]: begin
-            rdata_q[PCS_RX_LOCK_GOOD_LSB+:PCS_RX_LOCK_GOOD_W] <= lock_good;
-            rdata_q[PCS_RX_LOCK_BAD_LSB+:PCS_RX_LOCK_BAD_W]   <= lock_bad;
-          end
-          PCS_RX_BER_WINDOW[5:0]:
-          rdata_q[PCS_RX_BER_WINDOW_CYCLES_LSB+:PCS_RX_BER_WINDOW_CYCLES_W] <= ber_window;
-          PCS_RX_BER_LIMIT[5:0]:
-          rdata_q[PCS_RX_BER_LIMIT_COUNT_LSB+:PCS_RX_BER_LIMIT_COUNT_W] <= ber_limit;
-          PCS_RX_FAULT[5:0]: begin
-            rdata_q[PCS_RX_FAULT_COUNT_LSB+:PCS_RX_FAULT_COUNT_W]   <= fault_count;
-            rdata_q[PCS_RX_FAULT_WINDOW_LSB+:PCS_RX_FAULT_WINDOW_W] <= fault_window;
-          end
-          PCS_RX_STATUS[5:0]: rdata_q <= status;
-          PCS_RX_ERRORED_BLOCKS[5:0]: rdata_q <= errored_count;
-          PCS_RX_FIFO_DELETED[5:0]: rdata_q <= deleted_count;
-          PCS_RX_FIFO_EMPTY[5:0]: rdata_q <= empty_count;
-          PCS_RX_LOCK_LOSSES[5:0]: rdata_q <= lock_lost_count;
-          default: ;
-        endcase
-      end
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_PCS_RX+PORT])
+  );
+
+  always_comb begin
+    read_value = '0;
+    if (read_addr[CSR_AW-1:6] == BASE[CSR_AW-1:6]) begin
+      case (read_addr[5:0])
+        PCS_RX_CTRL[5:0]: read_value[PCS_RX_CTRL_RATE_LSB] = rate_25g;
+        PCS_RX_LOCK[5:0]: begin
+          read_value[PCS_RX_LOCK_GOOD_LSB+:PCS_RX_LOCK_GOOD_W] = lock_good;
+          read_value[PCS_RX_LOCK_BAD_LSB+:PCS_RX_LOCK_BAD_W]   = lock_bad;
+        end
+        PCS_RX_BER_WINDOW[5:0]:
+        read_value[PCS_RX_BER_WINDOW_CYCLES_LSB+:PCS_RX_BER_WINDOW_CYCLES_W] = ber_window;
+        PCS_RX_BER_LIMIT[5:0]:
+        read_value[PCS_RX_BER_LIMIT_COUNT_LSB+:PCS_RX_BER_LIMIT_COUNT_W] = ber_limit;
+        PCS_RX_FAULT[5:0]: begin
+          read_value[PCS_RX_FAULT_COUNT_LSB+:PCS_RX_FAULT_COUNT_W]   = fault_count;
+          read_value[PCS_RX_FAULT_WINDOW_LSB+:PCS_RX_FAULT_WINDOW_W] = fault_window;
+        end
+        PCS_RX_STATUS[5:0]: read_value = status;
+        PCS_RX_ERRORED_BLOCKS[5:0]: read_value = errored_count;
+        PCS_RX_FIFO_DELETED[5:0]: read_value = deleted_count;
+        PCS_RX_FIFO_EMPTY[5:0]: read_value = empty_count;
+        PCS_RX_LOCK_LOSSES[5:0]: read_value = lock_lost_count;
+        default: ;
+      endcase
     end
   end
-
-  assign csr.rdata[CSR_T_PCS_RX+PORT] = rdata_q;
 
 endmodule

@@ -375,32 +375,26 @@ module dzh_trig
   end
 
   // registers
+  logic [CSR_AW-1:0] csr_addr;
   logic [CSR_DW-1:0] csr_value;
-  logic [CSR_DW-1:0] csr_stage;
-  logic [CSR_DW-1:0] csr_rdata;
+
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (csr_addr),
+      .read_value(csr_value),
+      .rdata     (csr.rdata[CSR_T_TRIG+VENUE])
+  );
 
   always_comb begin
     csr_value = '0;
-    if (csr.req.valid && !csr.req.write) begin
-      case (csr.req.addr & ~16'h3)
-        venue_addr(8'(VENUE), TRIG_STATUS): csr_value[TRIG_STATUS_INIT_DONE_LSB] = init_done;
-        venue_addr(8'(VENUE), TRIG_DECISIONS): csr_value = decisions;
-        venue_addr(8'(VENUE), TRIG_MISSING): csr_value = missing;
-        default: ;
-      endcase
-    end
+    case (csr_addr & ~16'h3)
+      venue_addr(8'(VENUE), TRIG_STATUS): csr_value[TRIG_STATUS_INIT_DONE_LSB] = init_done;
+      venue_addr(8'(VENUE), TRIG_DECISIONS): csr_value = decisions;
+      venue_addr(8'(VENUE), TRIG_MISSING): csr_value = missing;
+      default: ;
+    endcase
   end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      csr_stage <= '0;
-      csr_rdata <= '0;
-    end else begin
-      csr_stage <= csr_value;
-      csr_rdata <= csr_stage;
-    end
-  end
-
-  assign csr.rdata[CSR_T_TRIG+VENUE] = csr_rdata;
 
 endmodule

@@ -4,6 +4,7 @@ rtl/if/dzh_msg_if.sv
 rtl/if/dzh_book_if.sv
 rtl/if/dzh_dec_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/if/dzh_tbl_if.sv
 rtl/lib/dzh_ram_sp.sv
 rtl/book/dzh_book_hash.sv

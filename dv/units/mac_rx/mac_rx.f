@@ -3,6 +3,7 @@ rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_line_if.sv
 rtl/if/dzh_frame_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/mac_rx/dzh_crc32_xor.sv
 rtl/mac_rx/dzh_mac_rx.sv
 rtl/mac_rx/dzh_mac_rx_chk.sv

@@ -3,6 +3,7 @@ rtl/pkg/dzh_pkg.sv
 rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_line_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/lib/dzh_sync_bits.sv
 rtl/pcs_rx/dzh_pcs_rx_pkg.sv
 rtl/pcs_rx/dzh_pcs_rx_gearbox.sv

@@ -37,6 +37,7 @@ rtl/feed/dzh_feed_pkg.sv
 rtl/feed/dzh_feed_line.sv
 rtl/feed/dzh_feed_tbl.sv
 rtl/feed/dzh_feed_arb.sv
+rtl/feed/dzh_feed_intake.sv
 rtl/feed/dzh_feed_walk.sv
 rtl/feed/dzh_feed_extract.sv
 rtl/feed/dzh_feed_event_queue.sv

@@ -263,31 +263,37 @@ rules are the feed's part of that contract.
 * ``book_op`` and ``type_index`` (the low 5 bits of the type byte) are shown in every valid
   cycle of the message.
 
-At most one message starts per cycle. When a second type byte would reach the decoder in the
-same beat, the rest of the beat from that type byte onward is held in the line buffer for a
-cycle.
+At most one message starts per cycle. When a beat holds a second type byte, the rest of the beat
+from that type byte onward is walked in the next cycle, and the line holds its next bytes for
+that cycle.
 
 At most one key lands per cycle. When the key of the message that is starting would land in the
 same cycle as the key of the message before it, the younger message's start, with the rest of
 the beat, is held for a cycle. This can only happen when two keys end within 16 bytes of each
 other, so it never happens for messages of 16 bytes or more whose keys sit at one offset.
 
-Asserting ``msg.stall`` in cycle t stops the decoder from taking bytes in cycle t, so the
-message slots carry nothing in cycle t + 2. A message already past the line buffer is shown in
-cycle t + 1.
+Asserting ``msg.stall`` in cycle t stops the message walk in cycle t, so the message slots
+carry nothing in cycle t + 2. A message already past the walk is shown in cycle t + 1. The
+decoder takes up to two beats into its own queue while the walk is stopped, and further bytes
+wait in the line buffer.
 
 Latency
 ^^^^^^^
 
 A byte that arrives on the payload beat of a line in cycle t reaches the decoder in cycle t
 when the line buffer is bypassed, and a field whose last byte it is appears on ``msg.msg`` in cycle
-t + 2. The walk of message boundaries takes the first cycle and field extraction the second,
-and both are independent of byte lane, key position and message position. This fixed latency
-holds whenever the decoder has kept up with the line. It does not hold for bytes that were
-held back by ``msg.stall``, by a second start or key in one beat, by a packet waiting for its
-verdict or by a table commit. Once held back, a line catches up at 16 bytes per cycle (32 for
-the first beat of a packet), less the cycles in which its RAM is busy. A switch between the
-lines can cost one cycle, as described above.
+t + 3. A message start appears in the same way three cycles after its type byte. The decoder
+takes the whole beat in the first cycle, finds the message boundaries and reads the templates
+in the second and extracts the fields in the third. None of these steps depends on byte lane,
+key position or message position.
+
+This fixed latency holds whenever the decoder has kept up with the line, for messages of 16
+bytes or more whose keys sit at one offset. A beat holds at most 16 bytes while the line buffer
+is bypassed, so it can then never hold two type bytes or two keys. It does not hold for bytes
+that were held back by ``msg.stall``, by a second start or key in one beat, by a packet waiting
+for its verdict or by a table commit. Once held back, a line catches up at 16 bytes per cycle
+(32 for the first beat of a packet), less the cycles in which its RAM is busy. A switch between
+the lines can cost one cycle, as described above.
 
 Feed events
 ^^^^^^^^^^^

@@ -139,6 +139,10 @@ module dzh_feed
   // decoder
   logic expected_load;
   logic [SEQ_W-1:0] expected_value;
+  dzh_feed_entry_t entry;
+  logic entry_valid;
+  logic pop;
+  logic walk_active;
   dzh_feed_walk_t walk;
   dzh_feed_event_t events[EVENT_SOURCES];
   logic count_malformed;
@@ -146,19 +150,34 @@ module dzh_feed
   logic count_message;
   logic count_packet;
 
+  dzh_feed_intake u_intake (
+      .clk           (clk),
+      .rst           (rst),
+      .head          (head),
+      .take          (walk_take),
+      .done          (walk_done),
+      .accept        (accept),
+      .accept_gap    (accept_gap),
+      .commit_pending(commit_pending),
+      .commit        (commit),
+      .busy          (busy),
+      .walk_active   (walk_active),
+      .pop           (pop),
+      .verdict       (verdict_line),
+      .entry         (entry),
+      .entry_valid   (entry_valid)
+  );
+
   dzh_feed_walk #(
       .VENUE(VENUE)
   ) u_walk (
       .clk               (clk),
       .rst               (rst),
-      .head              (head),
-      .take              (walk_take),
-      .done              (walk_done),
+      .entry             (entry),
+      .entry_valid       (entry_valid),
+      .pop               (pop),
+      .active            (walk_active),
       .stall             (msg.stall),
-      .accept            (accept),
-      .accept_gap        (accept_gap),
-      .commit_pending    (commit_pending),
-      .commit            (commit),
       .lookup_type       (lookup_type),
       .type_entry        (type_entry),
       .desc              (desc),
@@ -171,7 +190,6 @@ module dzh_feed
       .malformed_event   (events[1]),
       .tainted_event     (events[2]),
       .late_tainted_event(events[3:4]),
-      .busy              (busy),
       .count_malformed   (count_malformed),
       .count_unknown     (count_unknown),
       .count_message     (count_message),

@@ -62,6 +62,18 @@ package dzh_feed_pkg;
     dzh_feed_packet_t     packet;
   } dzh_feed_beat_t;
 
+  // a taken beat waiting for the walk, with the bytes of earlier beats filled in
+  typedef struct packed {
+    logic                 gap;
+    logic                 eop;
+    logic                 cut;
+    logic                 any;
+    logic [POS_W-1:0]     lo;
+    logic [POS_W-1:0]     hi;
+    logic [COLS-1:0][7:0] view;
+    dzh_feed_packet_t     packet;
+  } dzh_feed_entry_t;
+
   typedef struct packed {
     logic             land;
     logic [COL_W-1:0] column;

@@ -6,14 +6,11 @@ module dzh_feed_walk
 ) (
     input  logic                            clk,
     input  logic                            rst,
-    input  dzh_feed_beat_t                  head,
-    output logic            [   TAKE_W-1:0] take,
-    output logic                            done,
+    input  dzh_feed_entry_t                 entry,
+    input  logic                            entry_valid,
+    output logic                            pop,
+    output logic                            active,
     input  logic                            stall,
-    input  logic                            accept,
-    input  logic                            accept_gap,
-    input  logic                            commit_pending,
-    output logic                            commit,
     output logic            [   TYPE_W-1:0] lookup_type,
     input  dzh_msg_type_t                   type_entry,
     input  dzh_field_desc_t [NUM_SLOTS-1:0] desc,
@@ -28,7 +25,6 @@ module dzh_feed_walk
     output dzh_feed_event_t                 malformed_event,
     output dzh_feed_event_t                 tainted_event,
     output dzh_feed_event_t                 late_tainted_event[2],
-    output logic                            busy,
     output logic                            count_malformed,
     output logic                            count_unknown,
     output logic                            count_message,
@@ -64,39 +60,51 @@ module dzh_feed_walk
   logic [POS_W-1:0] open_field_end[NUM_SLOTS];
   dzh_feed_slot_t open_slot;
 
+  // rest of a beat that holds a second start
+  logic resume;
+  logic [POS_W-1:0] resume_at;
+
   logic [SEQ_W-1:0] expected_q;
   logic [MSG_TAG_W-1:0] tag;
-  logic [COLS-1:0][7:0] history;
 
   // verdict still owed for the packet decoded last on each line
   logic [1:0] owed_valid;
   logic [FRAME_ID_W-1:0] owed_frame[2];
   logic [SEQ_W-1:0] owed_first[2];
   logic [IDX_W-1:0] owed_count[2];
-  logic owed_line;
 
   assign expected = expected_q;
 
-  // view of the beat over earlier bytes
+  // queue head, with a verdict that arrives in this cycle
+  dzh_feed_entry_t head;
+  logic owed_line;
+
+  // line A sits on the even port and line B on the odd one
+  assign owed_line = entry.packet.port[0];
+
+  always_comb begin
+    head = entry;
+    if (verdict[owed_line].valid && verdict[owed_line].port == entry.packet.port &&
+        verdict[owed_line].frame_id == entry.packet.frame_id) begin
+      head.packet.verdict_valid = 1'b1;
+      head.packet.verdict_good  = verdict[owed_line].good;
+    end
+  end
+
   logic [COLS-1:0][7:0] view;
   logic [POS_W-1:0] lo;
   logic [POS_W-1:0] beat_end;
+  logic go;
 
-  always_comb begin
-    lo = POS_W'(head.lo);
-    beat_end = lo + POS_W'(head.count);
-    for (int c = 0; c < COLS; c++) begin
-      logic [COL_W-1:0] distance;
-      distance = COL_W'(c) - head.lo[COL_W-1:0];
-      view[c]  = (TAKE_W'(distance) < head.count) ? head.data[c] : history[c];
-    end
-  end
+  assign view = head.view;
+  assign lo = resume ? resume_at : head.lo;
+  assign beat_end = head.hi;
+  assign go = entry_valid && !stall;
 
   // header
   logic [SEQ_W-1:0] header_seq;
   logic [IDX_W-1:0] header_count;
   logic [SEQ_W-1:0] header_end;
-  logic go;
   logic header_cover;
   logic header_gap;
   logic header_accept;
@@ -108,10 +116,9 @@ module dzh_feed_walk
     end
     header_count = {view[8], view[9]};
     header_end = header_seq + SEQ_W'(header_count);
-    go = head.valid && !stall;
-    header_accept = state == PACKET_IDLE && go && !commit_pending && accept;
-    header_gap = accept_gap;
-    header_cover = !accept_gap;
+    header_accept = state == PACKET_IDLE && go;
+    header_gap = head.gap;
+    header_cover = !head.gap;
     gap_size = header_seq - expected_q;
   end
 
@@ -132,9 +139,11 @@ module dzh_feed_walk
   logic malformed_start;
   logic show_new;
   logic start_possible;
+  logic split;
   logic starting;
+  logic more;
+  logic [POS_W-1:0] resume_next;
   logic [POS_W-1:0] second_start;
-  logic [POS_W-1:0] take_count;
   logic [8:0] new_field_last[NUM_SLOTS];
   logic signed [POS_W+1:0] open_rel[NUM_SLOTS];
   logic signed [POS_W+1:0] open_end_rel;
@@ -163,14 +172,12 @@ module dzh_feed_walk
     open_end_rel = $signed({2'b00, open_end}) - $signed({2'b00, lo});
   end
 
-  // in the idle state only a header can be taken, so the walk starts from the header values
-  // whether or not it is accepted, which keeps the accept decision off the walk path
   logic idle;
   assign idle = state == PACKET_IDLE;
 
-  // message header from the view
+  // message header
   always_comb begin
-    run = (state == PACKET_RUN && go) || header_accept;
+    run = go && state != PACKET_SKIP;
     walk_start = idle ? POS_W'(HEADER_BYTES) : next_start;
     msg_len = {view[walk_start[COL_W-1:0]], view[COL_W'(walk_start[COL_W-1:0]+1)]};
     type_byte = view[COL_W'(walk_start[COL_W-1:0]+2)];
@@ -180,10 +187,8 @@ module dzh_feed_walk
   always_comb begin
     logic beyond;
     logic signed [POS_W+1:0] beat_rel;
+    logic signed [POS_W+1:0] count_rel;
     logic signed [POS_W+1:0] length_rel;
-    logic signed [POS_W+1:0] split_rel;
-    logic [POS_W-1:0] start_ofs;
-    logic [POS_W-1:0] take_split;
     logic key_new;
     logic key_old;
 
@@ -228,47 +233,37 @@ module dzh_feed_walk
       new_field_en = '0;
     end
 
-    // positions are taken relative to the message start and to the beat, so that the table
-    // lookup is followed by short compares only
     beat_rel = $signed({2'b00, beat_end}) - $signed({2'b00, walk_start});
-    start_ofs = walk_start - lo;
+    count_rel = $signed({2'b00, beat_end}) - $signed({2'b00, lo});
     length_rel = $signed({3'b000, msg_len});
 
     // one start per cycle
-    start_possible = run && head.count != '0 && walk_index < walk_count && beat_rel > 2;
+    start_possible = run && head.any && walk_index < walk_count && beat_rel > 2;
     second_start = walk_start + POS_W'(msg_len);
-    split_rel = beat_rel;
-    if (walk_index + 1'b1 < walk_count && !malformed_start && length_rel + 2 < beat_rel) begin
-      split_rel = length_rel + 2;
-    end
-    take_split = start_ofs + POS_W'(split_rel);
+    split = walk_index + 1'b1 < walk_count && !malformed_start && length_rel + 2 < beat_rel;
 
-    // one key per cycle
-    key_new = new_field_en[0] && $signed({10'd0, new_field_last[0]}) < split_rel;
-    key_old = open_active && open_field_en[0] && open_rel[0] >= 0 &&
-        open_rel[0] < $signed({2'b00, take_split});
+    // One key per cycle. The open message ends before the new one starts, so once a start is
+    // possible every open field lies before the new type byte.
+    key_new = new_field_en[0] && (split || $signed({10'd0, new_field_last[0]}) < beat_rel);
+    key_old = open_active && open_field_en[0] && open_rel[0] >= 0;
     starting = start_possible && !(key_new && key_old);
-    if (!run) begin
-      take_count = '0;
-    end else if (start_possible && !starting) begin
-      take_count = start_ofs + POS_W'(2);
-    end else if (starting) begin
-      take_count = take_split;
-    end else begin
-      take_count = POS_W'(head.count);
-    end
+
+    // the rest of the beat from the next type byte waits a cycle
+    more = start_possible && (!starting || split);
+    resume_next = starting ? second_start + POS_W'(2) : walk_start + POS_W'(2);
 
     for (int j = 0; j < NUM_SLOTS; j++) begin
-      land_old[j] = open_active && open_field_en[j] && open_rel[j] >= 0 &&
-          open_rel[j] < $signed({2'b00, take_count});
-      land_new[j] = starting && new_field_en[j] && $signed({10'd0, new_field_last[j]}) < split_rel;
+      land_old[j] = run && open_active && open_field_en[j] && open_rel[j] >= 0 &&
+          (start_possible || open_rel[j] < count_rel);
+      land_new[j] = starting && new_field_en[j] &&
+          (split || $signed({10'd0, new_field_last[j]}) < beat_rel);
       new_field[j].land = land_new[j];
     end
-    last_old = run && open_active && open_end_rel < $signed({2'b00, take_count});
-    last_new = starting && (malformed_start || length_rel <= split_rel);
+    last_old = run && open_active && (start_possible || open_end_rel < count_rel);
+    last_new = starting && (malformed_start || split || length_rel <= beat_rel);
 
     // end of payload
-    at_end = run && head.eop && take_count == POS_W'(head.count);
+    at_end = run && head.eop && !more;
     index_after = walk_index + IDX_W'(starting);
     end_bad_new = at_end && starting && !last_new;
     end_bad_old = at_end && open_active && !last_old;
@@ -284,52 +279,24 @@ module dzh_feed_walk
     bad_from = (bad_index > walk_skip) ? bad_index : walk_skip;
   end
 
-  // take, done and counters
+  // queue and counters
+  logic packet_done;
+
   always_comb begin
-    take = '0;
-    done = 1'b0;
-    commit = 1'b0;
-    count_malformed = 1'b0;
-    count_packet = 1'b0;
-    case (state)
-      PACKET_IDLE: begin
-        if (commit_pending) begin
-          commit = 1'b1;
-        end else if (header_accept) begin
-          take = TAKE_W'(take_count);
-          done = at_end;
-          count_packet = 1'b1;
-          count_malformed = any_malformed;
-        end
-      end
-      PACKET_RUN: begin
-        if (go) begin
-          take = TAKE_W'(take_count);
-          done = at_end;
-          count_malformed = any_malformed;
-        end
-      end
-      PACKET_SKIP: begin
-        if (go) begin
-          take = head.count;
-          done = head.eop;
-        end
-      end
-      default: ;
-    endcase
+    pop = go && !more;
+    packet_done = at_end || (state == PACKET_SKIP && go && head.eop);
+    count_packet = header_accept;
+    count_malformed = any_malformed;
     count_message = starting && show_new;
     count_unknown = starting && show_new && !known;
   end
 
-  assign busy = state != PACKET_IDLE;
+  assign active = !idle;
 
   // events
   logic [IDX_W-1:0] shown_after;
   logic owe_verdict;
   logic [1:0] verdict_match;
-
-  // line A sits on the even port and line B on the odd one
-  assign owed_line = head.packet.port[0];
 
   always_comb begin
     for (int x = 0; x < 2; x++) begin
@@ -412,9 +379,6 @@ module dzh_feed_walk
       walk.slot[0].valid <= 1'b0;
       walk.slot[1].valid <= 1'b0;
     end
-    if (head.valid) begin
-      history <= view;
-    end
   end
 
   // walk state
@@ -424,6 +388,7 @@ module dzh_feed_walk
       open_active <= 1'b0;
       expected_q <= '0;
       tag <= '0;
+      resume <= 1'b0;
       owed_valid <= '0;
       packet_accepted <= 1'b0;
     end else begin
@@ -460,7 +425,11 @@ module dzh_feed_walk
         tag <= tag + 1'b1;
       end
 
-      if (done) begin
+      if (go) begin
+        resume <= more;
+      end
+
+      if (packet_done) begin
         packet_accepted <= 1'b0;
       end else if (header_accept) begin
         packet_accepted <= 1'b1;
@@ -494,6 +463,9 @@ module dzh_feed_walk
       skip_count <= walk_skip;
       packet_end_seq <= header_end;
       first_shown <= walk_first_shown;
+    end
+    if (more) begin
+      resume_at <= resume_next;
     end
     if (run) begin
       next_start <= starting ? second_start : walk_start;

@@ -11,10 +11,13 @@ rtl/feed/dzh_feed_pkg.sv
 rtl/feed/dzh_feed_line.sv
 rtl/feed/dzh_feed_tbl.sv
 rtl/feed/dzh_feed_arb.sv
+rtl/feed/dzh_feed_intake.sv
 rtl/feed/dzh_feed_walk.sv
 rtl/feed/dzh_feed_extract.sv
 rtl/feed/dzh_feed_event_queue.sv
 rtl/feed/dzh_feed.sv
 rtl/feed/dzh_feed_chk.sv
+rtl/feed/dzh_feed_intake_chk.sv
 dv/units/feed/dzh_feed_bind.sv
+dv/units/feed/dzh_feed_walk_bind.sv
 dv/units/feed/tb_feed.sv

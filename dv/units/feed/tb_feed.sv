@@ -5,7 +5,7 @@ module tb_feed;
   localparam int VENUE = 0;
   localparam int PORT_A = 2 * VENUE;
   localparam int PORT_B = 2 * VENUE + 1;
-  localparam int LATENCY = 2;
+  localparam int LATENCY = 3;
   localparam int CSR_INDEX = CSR_T_FEED + VENUE;
   localparam int TBL_INDEX = TBL_T_FEED + VENUE;
 

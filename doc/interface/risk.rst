@@ -31,8 +31,9 @@ Risk reads that instrument's state and limit profile and holds them in an entry 
 (16 per venue), which follows every later change to the instrument. A decision uses the entry
 of its own tag and must come at least 3 cycles after its prefetch. It is rejected with
 ``REJ_NO_STATE`` when the entry does not hold its instrument, when the prefetch had ``hit``
-clear, when it came earlier than 3 cycles after the prefetch, when the prefetch arrived before
-the initial sweep ended, or when the read of the prefetch was deferred (see Storage).
+clear, when it came earlier than 3 cycles after the prefetch, or when the prefetch arrived
+before the initial sweep ended. No other condition gives ``REJ_NO_STATE``, and in particular the
+load on the state banks never does.
 
 The next prefetch of the same tag replaces the entry, so a decision must come before the
 prefetch of the message sixteen places later, and one tag must not be prefetched twice within
@@ -177,14 +178,33 @@ is refused, with the first of these reasons that applies:
 #. ``REJ_LINK``, the order port is down,
 #. ``REJ_WINDOW``, snd_nxt - snd_una + pending + bytes > peer_wnd.
 
+A refusal holds the session. While the session's bit of RISK_HOST_HOLD is set, every reservation
+request of the session is refused with the reason of the refusal that set the bit, so a later
+host frame of the session cannot leave ahead of a refused one. Decisions of a held session are
+checked as usual. The host releases the session by writing one to its bit of RISK_HOST_RELEASE
+and then sends the refused frames again in their order. A release written in cycle x applies to
+requests answered in cycle x + 3 or later. A request of the session refused in cycle x + 2 sets
+the hold again, so that release has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Meaning
+   * - RISK_HOST_HOLD (read only)
+     - Bit s is set while session s is held.
+   * - RISK_HOST_RELEASE (write only)
+     - Writing one to bit s releases session s. Reads as zero.
+
 Host slot
 ^^^^^^^^^
 
 The host slot is given, in this order of priority, to an instrument item whose prefetch was
 issued three cycles earlier, to a pending host frame reservation, and to a pending session
 table write or session adjustment. An instrument item issues its prefetch in a cycle with no
-prefetch on its venue, no instrument item already waiting for the slot, the initial sweep
-done, and a bank write buffer below the deferral level.
+prefetch on its venue, no instrument item already waiting for the slot and the initial sweep
+done.
 
 Session table reads and limit table accesses do not use the host slot. A session read returns
 the state at the time of the read, and a limit access waits for a cycle in which its venue's
@@ -368,16 +388,33 @@ count. Pending bytes and queue room are read only.
 Storage
 ^^^^^^^
 
-The state of each venue's instruments is held in four single-port banks selected by the low two
-bits of the instrument index. Reads are made at prefetch and writes at acceptance. Writes wait in
-an eight-entry write buffer per bank that merges writes to one instrument and that later reads
-forward from. The buffer writes one entry to its bank in every cycle in which the bank is not
-read. When a prefetch finds four or more entries in its bank's buffer, its read is deferred in
-favour of the buffer, and its decision is rejected with ``REJ_NO_STATE``. Once a buffer holds
-four entries it therefore drains one entry per cycle, and it can overflow only if its bank gains
-more than four further distinct instruments than it drains, which needs a sustained run of two
-accepted decisions per cycle on one venue. The decision interface does not deliver such a run,
-and the bound checker asserts that no buffer overflows.
+The state of each venue's instruments is held in four banks selected by the low two bits of the
+instrument index, the same bits that select the book's state banks. Each bank is a pair of
+single-port RAMs with the same contents. A prefetch reads the copy with fewer writes waiting
+(alternating when they are equal) and is never deferred. Accepted orders and host instrument items
+write both copies through a write buffer of eight entries per bank, which merges writes to one
+instrument in trigger order and from which a prefetch takes its data when it holds the instrument.
+A copy writes its lowest waiting entry in every cycle in which it is not read, and an entry leaves
+the buffer once both copies hold it.
+
+The second copy is there because one port cannot serve a read per message and a write per
+accepted order at line rate on one bank. Per message a bank sees at most the load of the book bank
+with the same index, one read and one write to both copies, and the book holds the feed before
+its own two copies fall behind. The write buffer has no other guard. The bound checker asserts
+that it never overflows, and the measured worst case is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case (``risk_bank_pressure``)
+     - Result
+   * - 200 frame slots of 1,538 bytes at 25G per venue, 90 messages of 16 bytes each, all on
+       instruments of bank 0, every message deciding, both venues at once
+     - 36,000 decisions (3,046 of them two in one cycle), 31,722 accepted and 4,278 rejected
+       with ``REJ_LOG`` because log room returns one place per cycle, none rejected with
+       ``REJ_NO_STATE``. Every result and the final state of all 96 instruments equal the
+       reference model. Write buffer peak 2 of 8.
 
 After ``core_rst`` a sweep clears every instrument entry and every limit profile to zero, one
 row per bank per cycle, which takes NUM_INSTR / 4 cycles (4,096 in the large build, 512 in the
@@ -398,8 +435,8 @@ Reset
 ^^^^^
 
 ``core_rst`` returns every session to its reset state (disabled, zero configuration and tokens,
-queue room 4, no pending bytes), log room to 16, the order id and every counter to zero and
-RISK_CTRL.KILL to clear. While it is asserted no order, reject record, reservation answer or
+queue room 4, no pending bytes, not held), log room to 16, the order id and every counter to zero
+and RISK_CTRL.KILL to clear. While it is asserted no order, reject record, reservation answer or
 table acknowledgement is given, and decisions, prefetches, reservation requests and table
 requests are ignored. From the first cycle after release, decisions are checked (and rejected
 with ``REJ_SESSION_OFF``, as no session is enabled), reservation requests are taken, and a table

@@ -260,10 +260,12 @@ module dzh_risk
   end
 
   // checks
-  logic                    kill;
-  dzh_reject_t             reject        [RISK_LANES];
-  logic        [     31:0] next_order_id;
-  logic        [LOG_W-1:0] log_room;
+  logic                           kill;
+  dzh_reject_t                    reject        [RISK_LANES];
+  logic        [            31:0] next_order_id;
+  logic        [       LOG_W-1:0] log_room;
+  logic        [NUM_SESSIONS-1:0] hold_release;
+  logic        [NUM_SESSIONS-1:0] hold;
 
   dzh_risk_check u_check (
       .clk           (clk),
@@ -287,6 +289,8 @@ module dzh_risk
       .host_rdata    (host_rdata),
       .next_order_id (next_order_id),
       .log_room      (log_room),
+      .hold_release  (hold_release),
+      .hold          (hold),
       .read_session  (read_session),
       .read_data     (session_rdata)
   );
@@ -346,16 +350,21 @@ module dzh_risk
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      kill  <= 1'b0;
-      clear <= 1'b0;
+      kill         <= 1'b0;
+      clear        <= 1'b0;
+      hold_release <= '0;
     end else begin
-      clear <= 1'b0;
+      clear        <= 1'b0;
+      hold_release <= '0;
       if (csr.req.valid && csr.req.write) begin
         if (csr.req.addr == dzh_regs_pkg::RISK_CTRL) begin
           kill <= csr.req.wdata[dzh_regs_pkg::RISK_CTRL_KILL_LSB];
         end
         if (csr.req.addr == dzh_regs_pkg::RISK_CLEAR) begin
           clear <= csr.req.wdata[dzh_regs_pkg::RISK_CLEAR_COUNTERS_LSB];
+        end
+        if (csr.req.addr == dzh_regs_pkg::RISK_HOST_RELEASE) begin
+          hold_release <= csr.req.wdata[dzh_regs_pkg::RISK_HOST_RELEASE_SESSIONS_LSB+:NUM_SESSIONS];
         end
       end
     end
@@ -378,6 +387,8 @@ module dzh_risk
       read_value = granted_count;
     end else if (read_addr == dzh_regs_pkg::RISK_REFUSED) begin
       read_value = refused_count;
+    end else if (read_addr == dzh_regs_pkg::RISK_HOST_HOLD) begin
+      read_value[dzh_regs_pkg::RISK_HOST_HOLD_SESSIONS_LSB+:NUM_SESSIONS] = hold;
     end else if (offset >= 16'h20 && offset < 16'h20 + 16'(4 * NUM_SESSIONS)
         && offset[1:0] == 2'b00) begin
       read_value = session_rejects[SESSION_W'((offset-16'h20)>>2)];

@@ -3,8 +3,7 @@ module dzh_risk_bank
   import dzh_risk_pkg::*;
 #(
     parameter int BANK = 0,
-    parameter int WB_DEPTH = 8,
-    parameter int WB_CROWDED = 4
+    parameter int WB_DEPTH = 8
 ) (
     input  logic                           clk,
     input  logic                           rst,
@@ -17,64 +16,110 @@ module dzh_risk_bank
     output logic                           lookup_hit,
     output risk_instr_t                    lookup_state,
     input  risk_commit_bus_t               commit,
-    output logic                           crowded,
     output logic                           overflow
 );
 
-  localparam int WB_W = $clog2(WB_DEPTH);
+  localparam int WAIT_W = $clog2(WB_DEPTH + 1);
 
-  typedef struct packed {
-    logic               valid;
-    logic [INSTR_W-1:0] instr;
-    risk_instr_t        state;
-  } wb_entry_t;
+  // write buffer, an entry lives while a copy still lacks it
+  logic        [WB_DEPTH-1:0][        1:0] pending;
+  logic        [WB_DEPTH-1:0][INSTR_W-1:0] entry_instr;
+  risk_instr_t [WB_DEPTH-1:0]              entry_state;
+  logic        [WB_DEPTH-1:0]              in_use;
 
-  wb_entry_t [WB_DEPTH-1:0] wb;
-  wb_entry_t [WB_DEPTH-1:0] wb_next;
-  logic                     drain;
-  logic      [    WB_W-1:0] drain_index;
-  logic      [  WB_W+1-1:0] fill;
-  logic                     full_hit;
-
-  function automatic logic [ROW_W-1:0] row_of(logic [INSTR_W-1:0] instr);
-    return ROW_W'(instr >> 2);
-  endfunction
-
-  // drain choice
   always_comb begin
-    drain = 1'b0;
-    drain_index = '0;
-    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-      if (wb[e].valid) begin
-        drain = !rd_en && !sweep;
-        drain_index = WB_W'(unsigned'(e));
-      end
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      in_use[e] = |pending[e];
     end
   end
 
-  // merge commits in trigger order
+  // read steering, to the copy with fewer writes waiting
+  logic [WAIT_W-1:0] waiting   [2];
+  logic              read_copy;
+  logic              tie_copy;
+
+  always_comb begin
+    waiting[0] = '0;
+    waiting[1] = '0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      waiting[0] += WAIT_W'(pending[e][0]);
+      waiting[1] += WAIT_W'(pending[e][1]);
+    end
+    if (waiting[0] == waiting[1]) begin
+      read_copy = tie_copy;
+    end else begin
+      read_copy = waiting[1] < waiting[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tie_copy <= 1'b0;
+    end else if (rd_en) begin
+      tie_copy <= !read_copy;
+    end
+  end
+
+  // drain, each copy writes its lowest waiting entry when not read
+  logic        [1:0][WB_DEPTH-1:0] drain;
+  logic        [1:0]               drain_any;
+  logic        [1:0][   ROW_W-1:0] drain_row;
+  risk_instr_t [1:0]               drain_state;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      drain[c] = '0;
+      drain_row[c] = '0;
+      drain_state[c] = '0;
+      for (int e = WB_DEPTH - 1; e >= 0; e--) begin
+        if (pending[e][c]) begin
+          drain[c] = '0;
+          drain[c][e] = 1'b1;
+          drain_row[c] = ROW_W'(entry_instr[e] >> 2);
+          drain_state[c] = entry_state[e];
+        end
+      end
+      drain_any[c] = |drain[c] && !(rd_en && read_copy == c[0]) && !sweep;
+    end
+  end
+
+  // merge commits in trigger order, a later commit to one instrument wins
+  logic        [WB_DEPTH-1:0][        1:0] pending_next;
+  logic        [WB_DEPTH-1:0][INSTR_W-1:0] instr_next;
+  risk_instr_t [WB_DEPTH-1:0]              state_next;
+  logic                                    full_hit;
+
   always_comb begin
     logic found;
     found = 1'b0;
-    wb_next = wb;
+    pending_next = pending;
+    instr_next = entry_instr;
+    state_next = entry_state;
     full_hit = 1'b0;
-    if (drain) begin
-      wb_next[drain_index].valid = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      if (drain_any[c]) begin
+        for (int e = 0; e < WB_DEPTH; e++) begin
+          if (drain[c][e]) begin
+            pending_next[e][c] = 1'b0;
+          end
+        end
+      end
     end
     for (int c = 0; c < COMMITS; c++) begin
       if (commit[c].valid && int'(commit[c].instr[1:0]) == BANK) begin
         found = 1'b0;
         for (int e = 0; e < WB_DEPTH; e++) begin
-          if (!found && wb_next[e].valid && wb_next[e].instr == commit[c].instr) begin
-            wb_next[e].state = commit[c].state;
+          if (!found && |pending_next[e] && instr_next[e] == commit[c].instr) begin
+            pending_next[e] = 2'b11;
+            state_next[e] = commit[c].state;
             found = 1'b1;
           end
         end
         for (int e = 0; e < WB_DEPTH; e++) begin
-          if (!found && !wb_next[e].valid) begin
-            wb_next[e].valid = 1'b1;
-            wb_next[e].instr = commit[c].instr;
-            wb_next[e].state = commit[c].state;
+          if (!found && !(|pending_next[e])) begin
+            pending_next[e] = 2'b11;
+            instr_next[e] = commit[c].instr;
+            state_next[e] = commit[c].state;
             found = 1'b1;
           end
         end
@@ -87,65 +132,82 @@ module dzh_risk_bank
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int e = 0; e < WB_DEPTH; e++) begin
-        wb[e].valid <= 1'b0;
-      end
+      pending <= '0;
     end else begin
-      wb <= wb_next;
+      pending <= pending_next;
     end
   end
 
-  always_comb begin
-    fill = '0;
-    for (int e = 0; e < WB_DEPTH; e++) begin
-      fill = fill + (WB_W + 1)'(wb[e].valid);
-    end
+  always_ff @(posedge clk) begin
+    entry_instr <= instr_next;
+    entry_state <= state_next;
   end
 
-  assign crowded  = int'(fill) >= WB_CROWDED;
   assign overflow = full_hit;
 
   // lookup for the prefetch read of the previous cycle
   always_comb begin
     lookup_hit   = 1'b0;
-    lookup_state = wb[0].state;
+    lookup_state = entry_state[0];
     for (int e = 0; e < WB_DEPTH; e++) begin
-      if (wb[e].valid && wb[e].instr == lookup_instr) begin
+      if (in_use[e] && entry_instr[e] == lookup_instr) begin
         lookup_hit   = 1'b1;
-        lookup_state = wb[e].state;
+        lookup_state = entry_state[e];
       end
     end
   end
 
-  // bank
-  logic                    ram_en;
-  logic                    ram_we;
-  logic        [ROW_W-1:0] ram_addr;
-  risk_instr_t             ram_wdata;
+  // two copies with the same contents
+  logic        [1:0]            ram_en;
+  logic        [1:0]            ram_we;
+  logic        [1:0][ROW_W-1:0] ram_addr;
+  risk_instr_t [1:0]            ram_wdata;
+  risk_instr_t                  ram_rdata   [2];
+  logic                         read_copy_q;
 
   always_comb begin
-    ram_en    = sweep || rd_en || drain;
-    ram_we    = sweep || drain;
-    ram_addr  = rd_row;
-    ram_wdata = '0;
-    if (sweep) begin
-      ram_addr = sweep_row;
-    end else if (drain) begin
-      ram_addr  = row_of(wb[drain_index].instr);
-      ram_wdata = wb[drain_index].state;
+    for (int c = 0; c < 2; c++) begin
+      if (sweep) begin
+        ram_en[c]    = 1'b1;
+        ram_we[c]    = 1'b1;
+        ram_addr[c]  = sweep_row;
+        ram_wdata[c] = '0;
+      end else if (rd_en && read_copy == c[0]) begin
+        ram_en[c]    = 1'b1;
+        ram_we[c]    = 1'b0;
+        ram_addr[c]  = rd_row;
+        ram_wdata[c] = '0;
+      end else begin
+        ram_en[c]    = drain_any[c];
+        ram_we[c]    = 1'b1;
+        ram_addr[c]  = drain_row[c];
+        ram_wdata[c] = drain_state[c];
+      end
     end
   end
 
-  dzh_ram_sp #(
-      .DEPTH(BANK_ROWS),
-      .WIDTH($bits(risk_instr_t))
-  ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(rd_state)
-  );
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    dzh_ram_sp #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH($bits(risk_instr_t))
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en[c]),
+        .we   (ram_we[c]),
+        .addr (ram_addr[c]),
+        .wdata(ram_wdata[c]),
+        .rdata(ram_rdata[c])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      read_copy_q <= read_copy;
+    end
+  end
+
+  // an entry leaves only when both copies hold it, so a read that misses the
+  // buffer finds the latest state in either copy
+  assign rd_state = read_copy_q ? ram_rdata[1] : ram_rdata[0];
 
 endmodule

@@ -23,6 +23,8 @@ module dzh_risk_check
     output logic             [         TBL_DW-1:0] host_rdata,
     output logic             [               31:0] next_order_id,
     output logic             [          LOG_W-1:0] log_room,
+    input  logic             [   NUM_SESSIONS-1:0] hold_release,
+    output logic             [   NUM_SESSIONS-1:0] hold,
     input  logic             [      SESSION_W-1:0] read_session,
     output logic             [         TBL_DW-1:0] read_data
 );
@@ -274,6 +276,8 @@ module dzh_risk_check
       .log_room      (log_room),
       .grant         (grant),
       .refuse_reason (refuse_reason),
+      .hold_release  (hold_release),
+      .hold          (hold),
       .read_session  (read_session),
       .read_data     (read_data)
   );

@@ -36,7 +36,7 @@ module dzh_risk_instr
     logic               valid;
     logic [ENTRY_W-1:0] entry;
     logic [INSTR_W-1:0] instr;
-    logic               deferred;
+    logic               miss;
   } fill_t;
 
   function automatic risk_instr_t forward(risk_instr_t state, logic [INSTR_W-1:0] instr,
@@ -54,7 +54,7 @@ module dzh_risk_instr
   fill_t                fill1;
   logic                 fill2_valid;
   logic   [ENTRY_W-1:0] fill2_entry;
-  logic                 fill2_deferred;
+  logic                 fill2_miss;
 
   // sweep after reset
   logic   [    ROW_W:0] sweep_count;
@@ -72,17 +72,15 @@ module dzh_risk_instr
   assign init_done = !sweep;
 
   // prefetch issue
-  logic               bank_crowded   [BANKS];
-  logic               bank_overflow  [BANKS];
+  logic               bank_overflow[BANKS];
   logic               start;
   logic [ENTRY_W-1:0] start_entry;
   logic [INSTR_W-1:0] start_instr;
   logic               start_hit;
-  logic               start_deferred;
+  logic               start_miss;
   logic [        1:0] start_bank;
 
-  assign host_pre_issue = host_pre_req && !pre.valid && init_done
-      && !bank_crowded[host_pre_instr[1:0]];
+  assign host_pre_issue = host_pre_req && !pre.valid && init_done;
 
   always_comb begin
     start       = pre.valid || host_pre_issue;
@@ -94,8 +92,8 @@ module dzh_risk_instr
       start_instr = host_pre_instr;
       start_hit   = 1'b1;
     end
-    start_bank     = start_instr[1:0];
-    start_deferred = sweep || bank_crowded[start_bank] || !start_hit;
+    start_bank = start_instr[1:0];
+    start_miss = sweep || !start_hit;
   end
 
   // banks
@@ -111,14 +109,13 @@ module dzh_risk_instr
         .rst         (rst),
         .sweep       (sweep),
         .sweep_row   (sweep_count[ROW_W-1:0]),
-        .rd_en       (start && !start_deferred && int'(start_bank) == b),
+        .rd_en       (start && !start_miss && int'(start_bank) == b),
         .rd_row      (ROW_W'(start_instr >> 2)),
         .rd_state    (bank_rd_state[b]),
         .lookup_instr(fill1.instr),
         .lookup_hit  (bank_hit[b]),
         .lookup_state(bank_state[b]),
         .commit      (commit),
-        .crowded     (bank_crowded[b]),
         .overflow    (bank_overflow[b])
     );
   end
@@ -193,20 +190,20 @@ module dzh_risk_instr
         entry[e].ready <= 1'b0;
       end
     end else begin
-      fill1.valid    <= start;
-      fill1.entry    <= start_entry;
-      fill1.instr    <= start_instr;
-      fill1.deferred <= start_deferred;
-      fill2_valid    <= fill1.valid;
-      fill2_entry    <= fill1.entry;
-      fill2_deferred <= fill1.deferred;
+      fill1.valid <= start;
+      fill1.entry <= start_entry;
+      fill1.instr <= start_instr;
+      fill1.miss  <= start_miss;
+      fill2_valid <= fill1.valid;
+      fill2_entry <= fill1.entry;
+      fill2_miss  <= fill1.miss;
 
       for (int e = 0; e < ENTRIES; e++) begin
         entry[e].state <= forward(entry[e].state, entry[e].instr, commit);
       end
       if (fill2_valid) begin
         entry[fill2_entry].limit <= limit_ram_rdata;
-        entry[fill2_entry].ready <= !fill2_deferred;
+        entry[fill2_entry].ready <= !fill2_miss;
       end
       if (fill1.valid) begin
         entry[fill1.entry].state <= fill_state;

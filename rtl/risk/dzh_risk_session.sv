@@ -25,6 +25,8 @@ module dzh_risk_session
     output logic           [          LOG_W-1:0]                           log_room,
     output logic                                                           grant,
     output dzh_reject_e                                                    refuse_reason,
+    input  logic           [   NUM_SESSIONS-1:0]                           hold_release,
+    output logic           [   NUM_SESSIONS-1:0]                           hold,
     input  logic           [      SESSION_W-1:0]                           read_session,
     output logic           [         TBL_DW-1:0]                           read_data
 );
@@ -173,6 +175,7 @@ module dzh_risk_session
 
   // host item of this group, ahead of its decisions
   logic host_window_ok;
+  dzh_reject_e [NUM_SESSIONS-1:0] hold_reason;
 
   always_comb begin
     logic [SESSION_IW-1:0] hs;
@@ -181,7 +184,9 @@ module dzh_risk_session
     grant = 1'b0;
     refuse_reason = REJ_NONE;
     if (host.kind == HOST_RESERVE) begin
-      if (down_now[hs]) begin
+      if (hold[hs]) begin
+        refuse_reason = hold_reason[hs];
+      end else if (down_now[hs]) begin
         refuse_reason = REJ_SESSION_DOWN;
       end else if (!link_now[hs]) begin
         refuse_reason = REJ_LINK;
@@ -189,6 +194,30 @@ module dzh_risk_session
         refuse_reason = REJ_WINDOW;
       end else begin
         grant = 1'b1;
+      end
+    end
+  end
+
+  // a refused host frame holds its session until the host releases it, so that a later
+  // frame of the session cannot overtake the refused one
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (host.kind == HOST_RESERVE && host_hit[s] && !grant) begin
+          hold[s] <= 1'b1;
+        end else if (hold_release[s]) begin
+          hold[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (host.kind == HOST_RESERVE && host_hit[s] && !hold[s]) begin
+        hold_reason[s] <= refuse_reason;
       end
     end
   end

@@ -41,7 +41,6 @@ package risk_model_pkg;
     longint cycle;
     int unsigned instr;
     bit hit;
-    bit deferred;
   } prefetch_t;
 
   // a risk gate applied one item at a time, in trigger order
@@ -62,6 +61,9 @@ package risk_model_pkg;
     longint unsigned accepted;
     longint unsigned granted;
     longint unsigned refused;
+    bit hold[NUM_SESSIONS];
+    dzh_reject_e hold_reason[NUM_SESSIONS];
+    bit [NUM_SESSIONS-1:0] release_at[longint];
 
     // inputs as sampled per cycle, filled by the testbench
     bit kill_at[longint];
@@ -78,6 +80,8 @@ package risk_model_pkg;
         pending[s] = 0;
         room[s] = 4;
         last_write[s] = first_cycle;
+        hold[s] = 0;
+        hold_reason[s] = REJ_NONE;
       end
       for (int v = 0; v < NUM_VENUES; v++) begin
         for (int p = 0; p < 256; p++) limit[v][p] = '{default: 0};
@@ -97,14 +101,8 @@ package risk_model_pkg;
       return instr[v][i];
     endfunction
 
-    // deferred reads are predicted by the test that provokes them
-    bit deferred_at[longint][NUM_VENUES];
-
     function void note_prefetch(int v, longint cycle, int unsigned tag, int unsigned i, bit hit);
-      bit deferred;
-      deferred = deferred_at.exists(cycle) && deferred_at[cycle][v];
-      prefetch[v][tag].push_back('{seen: 1, cycle: cycle, instr: i, hit: hit,
-                                 deferred: deferred});
+      prefetch[v][tag].push_back('{seen: 1, cycle: cycle, instr: i, hit: hit});
       if (prefetch[v][tag].size() > 4) void'(prefetch[v][tag].pop_front());
     endfunction
 
@@ -136,6 +134,11 @@ package risk_model_pkg;
     // host items
     function bit reserve(int s, longint a, int unsigned bytes, output dzh_reject_e why);
       why = REJ_NONE;
+      if (hold[s]) begin
+        why = hold_reason[s];
+        refused++;
+        return 0;
+      end
       if (down_at[a-2][s]) why = REJ_SESSION_DOWN;
       else if (!link_up(s, a)) why = REJ_LINK;
       else if (!window_fits(s, a, bytes)) why = REJ_WINDOW;
@@ -144,8 +147,18 @@ package risk_model_pkg;
         granted++;
         return 1;
       end
+      hold[s] = 1;
+      hold_reason[s] = why;
       refused++;
       return 0;
+    endfunction
+
+    // a release written in cycle a - 2 loses against a refusal answered in group a
+    function void end_hold(longint a, int refused_session);
+      if (!release_at.exists(a - 2)) return;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (release_at[a-2][s] && s != refused_session) hold[s] = 0;
+      end
     endfunction
 
     function void session_write(int s, longint a, session_cfg_t c, int unsigned new_tokens);
@@ -199,7 +212,7 @@ package risk_model_pkg;
         if (prefetch[d.venue][d.tag][n].cycle < a - 2) pf = prefetch[d.venue][d.tag][n];
       end
       no_state = !pf.seen || !pf.hit || pf.instr != d.instr || a - 2 - pf.cycle < 3
-          || pf.cycle < init_cycle || pf.deferred;
+          || pf.cycle < init_cycle;
       st = get(d.venue, d.instr);
       lim = limit[d.venue][st.profile];
       q = longint'(d.qty);

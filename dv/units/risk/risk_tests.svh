@@ -186,10 +186,17 @@ task automatic test_random();
   expect_seen("REJ_COLLAR", reason_seen[REJ_COLLAR]);
 endtask
 
-// a prefetch every cycle to one bank, so its write buffer fills and reads are deferred
+// 16-byte messages back to back at 25G on instruments of one bank, every message deciding,
+// on every venue at once
 task automatic test_bank_pressure();
+  localparam real BytesPerCycle = 25.0e9 / 8.0 / 322.265625e6;
+  localparam int FrameBytes = 1538;
+  localparam int FirstMessage = 62;
+  localparam int Messages = 90;
   limit_t l;
-  int deferred_total;
+  longint start;
+  int frames;
+  int decided;
   l = '{
       max_long: 1 << 30,
       max_short: 1 << 30,
@@ -197,6 +204,7 @@ task automatic test_bank_pressure();
       max_notional: 64'h7fff_ffff_ffff,
       collar: 1 << 30
   };
+  if (!$value$plusargs("frames=%d", frames)) frames = 200;
   pool_size = POOL;
   for (int v = 0; v < NUM_VENUES; v++) begin
     set_limit(v, 0, l);
@@ -206,46 +214,47 @@ task automatic test_bank_pressure();
       ref_of[v][i] = 0;
     end
   end
-  setup_sessions(1000, 0, 0, 1 << 20);
+  setup_sessions(16'hffff, 16'hffff, 0, 1 << 20);
   start_rate = 100;
-  deferred_total = 0;
-  for (int round = 0; round < 12; round++) begin
-    int count;
-    int occupancy;
-    int inserts[longint];
-    longint first;
-    count = 8 + round % 6;
-    repeat (150) @(negedge clk);
-    first = cycle + 4;
+  busy_min = 1;
+  busy_max = 1;
+  credit_min = 1;
+  credit_max = 2;
+  repeat (20) @(negedge clk);
 
-    // buffer occupancy by the stated rule, one drain per cycle without a read
-    occupancy = 0;
-    for (longint c = first; c < first + count + 12; c++) begin
-      bit read;
-      bit drained;
-      int k;
-      k = int'(c - first);
-      read = 1'b0;
-      if (k < count) begin
-        if (occupancy >= 4) begin
-          model.deferred_at[c][0] = 1'b1;
-          deferred_total++;
-        end else begin
-          read = 1'b1;
-          if (!inserts.exists(c + 5)) inserts[c+5] = 0;
-          inserts[c+5]++;
-        end
+  // the key lands with its eighth byte and the rule reads either the key or the last field
+  start = cycle + 10;
+  decided = 0;
+  for (int f = 0; f < frames; f++) begin
+    for (int m = 0; m < Messages; m++) begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        longint offset;
+        longint key_cycle;
+        longint last_cycle;
+        longint read_cycle;
+        offset = longint'(f) * FrameBytes + FirstMessage + 16 * m + 7 * v;
+        key_cycle = start + longint'($floor(real'(offset + 7) / BytesPerCycle));
+        last_cycle = start + longint'($floor(real'(offset + 15) / BytesPerCycle));
+        read_cycle = $urandom_range(1) ? last_cycle : key_cycle;
+        while (key_cycle > cycle + 30) @(negedge clk);
+        add_message(v, key_cycle + 3, (f * Messages + m) % POOL, 1, m % NUM_SESSIONS,
+                    dzh_side_e'(m % 2), $urandom_range(10, 1), 0, int'(read_cycle - key_cycle) + 3);
+        decided++;
       end
-      drained   = !read && occupancy > 0;
-      occupancy = occupancy - int'(drained) + (inserts.exists(c) ? inserts[c] : 0);
     end
-    for (int k = 0; k < count; k++) begin
-      add_message(0, first + k, (round * 3 + k) % POOL, 1, k % NUM_SESSIONS, SIDE_BUY, 1, 0, 3);
-    end
-    repeat (count + 20) @(negedge clk);
   end
-  expect_seen("deferred reads", deferred_total);
-  expect_seen("REJ_NO_STATE", reason_seen[REJ_NO_STATE]);
+  repeat (40) @(negedge clk);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    for (int i = 0; i < POOL; i++) begin
+      table_access(0, TBL_RISK_INSTR, TBL_IDX_W'((v << 14) | pool[v][i]), '0);
+    end
+  end
+  $display("bank pressure: %0d decisions, %0d in pairs, write buffer peak %0d", decided,
+           2 * same_cycle_pairs, wb_peak);
+  if (reason_seen[REJ_NO_STATE] != 0)
+    fail($sformatf("%0d decisions rejected with REJ_NO_STATE", reason_seen[REJ_NO_STATE]));
+  expect_seen("accepted", accepted_seen);
+  expect_seen("two decisions in one cycle", same_cycle_pairs);
 endtask
 
 // core reset in the middle of traffic, and a table access in the first cycle after it
@@ -350,6 +359,90 @@ task automatic test_host_collide();
   expect_seen("REJ_SHORT", reason_seen[REJ_SHORT]);
 endtask
 
+// a refused host frame holds its session, so a shorter frame behind it cannot overtake it
+task automatic reserve_frame(int s, int unsigned bytes, output bit granted,
+                             output dzh_reject_e why);
+  forced_req = '{
+      valid: 1,
+      session: SESSION_W'(s),
+      port: PORT_W'(model.cfg[s].port),
+      buffer: 1'(bytes % 2),
+      bytes: 16'(bytes)
+  };
+  forced = 1;
+  while (forced || reserve_out) @(negedge clk);
+  granted = last_granted;
+  why = last_reason;
+endtask
+
+task automatic expect_hold(logic [31:0] expected);
+  logic [31:0] value;
+  csr_read(dzh_regs_pkg::RISK_HOST_HOLD, value);
+  if (value !== expected) fail($sformatf("HOST_HOLD %h expected %h", value, expected));
+endtask
+
+task automatic expect_frame(int s, int unsigned bytes, bit granted, dzh_reject_e why);
+  bit got;
+  dzh_reject_e reason;
+  reserve_frame(s, bytes, got, reason);
+  if (got !== granted || (!granted && reason !== why))
+    fail($sformatf("frame of %0d bytes on session %0d: granted %0b %s, expected %0b %s", bytes, s,
+                   got, reason.name(), granted, why.name()));
+endtask
+
+task automatic test_host_hold();
+  auto_release = 0;
+  start_rate = 0;
+  pool_size = 8;
+  load_tables(1000, 1000);
+  setup_sessions(100, 0, 0, 150);
+  repeat (10) @(negedge clk);
+
+  // H1 does not fit, H2 would
+  expect_frame(0, 200, 0, REJ_WINDOW);
+  expect_frame(0, 100, 0, REJ_WINDOW);
+  expect_hold(32'h1);
+  if (NUM_SESSIONS > 1) begin
+    expect_frame(1, 100, 1, REJ_NONE);
+    expect_hold(32'h1);
+  end
+
+  // a held session stays held when its window opens
+  peer[0] = 300;
+  repeat (10) @(negedge clk);
+  expect_frame(0, 100, 0, REJ_WINDOW);
+
+  // released, H1 again and then H2
+  csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'h1);
+  expect_hold(32'h0);
+  expect_frame(0, 200, 1, REJ_NONE);
+  expect_frame(0, 100, 1, REJ_NONE);
+  expect_hold(32'h0);
+
+  // a link refusal holds with its own reason
+  port_up[model.cfg[0].port] = 0;
+  repeat (4) @(negedge clk);
+  expect_frame(0, 10, 0, REJ_LINK);
+  port_up[model.cfg[0].port] = 1;
+  repeat (4) @(negedge clk);
+  expect_frame(0, 10, 0, REJ_LINK);
+  expect_hold(32'h1);
+
+  // orders of a held session are still accepted
+  peer[0] = 1 << 20;
+  repeat (10) @(negedge clk);
+  msg_rate = 50;
+  sessions_used = 1;
+  run_random(300);
+  expect_hold(32'h1);
+  csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'hff);
+  expect_frame(0, 40, 1, REJ_NONE);
+  expect_hold(32'h0);
+  expect_seen("accepted", accepted_seen);
+  expect_seen("refused reservations", refused_seen);
+  expect_seen("granted reservations", granted_seen);
+endtask
+
 task automatic run_test(string name);
   if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 6000;
   case (name)
@@ -361,6 +454,7 @@ task automatic run_test(string name);
     "risk_bank_pressure": test_bank_pressure();
     "risk_reset": test_reset();
     "risk_host_collide": test_host_collide();
+    "risk_host_hold": test_host_hold();
     default: test_random();
   endcase
 endtask

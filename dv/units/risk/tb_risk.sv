@@ -48,6 +48,10 @@ module tb_risk;
   int host_rate = 0;
   int adjust_rate = 0;
   int start_rate = 30;
+  int busy_min = 4;
+  int busy_max = 20;
+  int credit_min = 8;
+  int credit_max = 40;
   int ack_rate = 20;
   int sessions_used = NUM_SESSIONS;
   int run_cycles = 4000;
@@ -137,6 +141,8 @@ module tb_risk;
   bit port_up[NUM_ORDER_PORTS];
   int credits_due[longint];
   bit reserve_out = 0;
+  bit forced = 0;
+  dzh_hostres_req_t forced_req;
   dzh_hostres_req_t res_last;
   int reserve_session;
   int unsigned reserve_bytes;
@@ -166,6 +172,18 @@ module tb_risk;
   int reason_seen[16];
   int accepted_seen = 0;
   int same_cycle_pairs = 0;
+  int wb_peak = 0;
+
+  // highest write buffer occupancy of any bank
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_peak_venue
+    for (genvar b = 0; b < dzh_risk_pkg::BANKS; b++) begin : g_peak_bank
+      always @(negedge clk) begin
+        int used;
+        used = $countones(dut.g_venue[v].u_instr.g_bank[b].u_bank.in_use);
+        if (used > wb_peak) wb_peak = used;
+      end
+    end
+  end
   int adjust_seen = 0;
   int granted_seen = 0;
   int refused_seen = 0;
@@ -202,21 +220,50 @@ module tb_risk;
     table_rdata = tbl.rsp[TBL_T_RISK].rdata;
   endtask
 
+  // one register access at a time across threads
+  bit csr_busy = 0;
+  bit stepping = 0;
+
   task automatic csr_write(logic [15:0] addr, logic [31:0] data);
+    while (csr_busy) @(negedge clk);
+    csr_busy = 1;
     @(negedge clk);
     csr.req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
     if (addr == dzh_regs_pkg::RISK_CTRL) kill_now = data[0];
     @(negedge clk);
-    csr.req = '0;
+    csr.req  = '0;
+    csr_busy = 0;
   endtask
 
   task automatic csr_read(logic [15:0] addr, output logic [31:0] data);
+    while (csr_busy) @(negedge clk);
+    csr_busy = 1;
     @(negedge clk);
     csr.req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
     @(negedge clk);
     csr.req = '0;
     @(negedge clk);
     data = csr.rdata[CSR_T_RISK];
+    csr_busy = 0;
+  endtask
+
+  // hold releases as the design samples them
+  always @(posedge clk) begin
+    if (stepping && csr.req.valid && csr.req.write && csr.req.addr == dzh_regs_pkg::RISK_HOST_RELEASE)
+      model.release_at[cycle] = csr.req.wdata[NUM_SESSIONS-1:0];
+  end
+
+  // the host releases a held session some time after the refusal
+  bit auto_release = 1;
+
+  task automatic release_holds();
+    forever begin
+      bit [NUM_SESSIONS-1:0] held;
+      repeat ($urandom_range(80, 10)) @(negedge clk);
+      held = '0;
+      for (int s = 0; s < NUM_SESSIONS; s++) held[s] = model.hold[s];
+      if (auto_release && held != '0) csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'(held));
+    end
   endtask
 
   function automatic logic [TBL_DW-1:0] session_word(session_cfg_t c, int unsigned tokens);
@@ -290,7 +337,12 @@ module tb_risk;
   endtask
 
   // model step for group g, once its table acknowledgement can be seen
+  bit last_granted;
+  dzh_reject_e last_reason;
+
   task automatic model_step(longint g);
+    int refused_session;
+    refused_session = -1;
     if (!order_out.exists(g)) return;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (pops_at.exists(g - 3) && pops_at[g-3][s]) model.pop(s);
@@ -322,9 +374,15 @@ module tb_risk;
       if (ok) begin
         granted_seen++;
         host_frames[q.session].push_back(q.bytes);
-      end else refused_seen++;
-      reserve_out = 0;
+      end else begin
+        refused_seen++;
+        refused_session = q.session;
+      end
+      last_granted = res_out[g].granted;
+      last_reason  = res_out[g].reason;
+      reserve_out  = 0;
     end
+    model.end_hold(g, refused_session);
     if (ack_cycle == g + 1 && op.active) begin
       if (op.id == TBL_RISK_SESSION && op.write) begin
         session_cfg_t c;
@@ -486,14 +544,14 @@ module tb_risk;
               nxt_next[s] = (nxt[s] + model.cfg[s].order_bytes) & 32'hffff_ffff;
               begin
                 longint due;
-                due = x + $urandom_range(40, 8);
+                due = x + $urandom_range(credit_max, credit_min);
                 if (!credits_due.exists(due)) credits_due[due] = 0;
                 credits_due[due]++;
               end
             end
           end
         end
-        if (risk.tx_start[p].valid) busy_until[p] = x + $urandom_range(20, 4);
+        if (risk.tx_start[p].valid) busy_until[p] = x + $urandom_range(busy_max, busy_min);
       end
       starts_at[x][p] = risk.tx_start[p];
     end
@@ -528,7 +586,11 @@ module tb_risk;
 
     // host frame reservations
     risk.hostres_req = '0;
-    if (!reserve_out && $urandom_range(999) < host_rate) begin
+    if (!reserve_out && forced) begin
+      risk.hostres_req = forced_req;
+      forced = 0;
+      reserve_out = 1;
+    end else if (!reserve_out && $urandom_range(999) < host_rate) begin
       int s;
       s = $urandom_range(sessions_used - 1);
       risk.hostres_req = '{
@@ -544,7 +606,6 @@ module tb_risk;
   endtask
 
   // capture outputs, run the model one group behind, drive inputs
-  bit stepping = 0;
   always @(negedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) begin
@@ -764,6 +825,9 @@ module tb_risk;
     first_cycle = cycle;
     model = new(first_cycle);
     stepping = 1;
+    fork
+      release_holds();
+    join_none
     run_test(test_name);
     drain();
     final_checks();

@@ -324,9 +324,18 @@ frame of no bytes.
      - frame_id
    * - 1
      - 63:0
-     - RX timestamp, always zero because the host block has no time input
+     - RX timestamp of the frame
 
 Bits not listed are zero.
+
+The RX timestamp is the one defined under Time and timestamps for the frame's start. dzh_host
+counts the ``ts.rx_mark`` pulses of each port from core_rst and keeps the last four stamps by
+that count. Because the count follows the frame ids that dzh_mac_rx gives (one per start, from 0
+after core_rst), the first beat of a frame finds its stamp by the low two bits of its frame id,
+even when the next frame of the port has already been stamped. This requires that a frame's
+first slow-path beat reaches dzh_host before the fourth later start of its port is stamped. It
+holds because that beat comes three cycles after the first line beat with frame bytes, and every
+later start of the port comes after that line beat.
 
 Reset
 ^^^^^

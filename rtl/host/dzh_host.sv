@@ -50,7 +50,8 @@ module dzh_host
     output logic                            m_axis_reject_tlast,
            dzh_csr_if.host                  csr,
            dzh_tbl_if.host                  tbl,
-           dzh_hostq_if.host                hostq
+           dzh_hostq_if.host                hostq,
+           dzh_ts_if.user                   ts
 );
   logic [                CSR_DW-1:0] bus_rdata;
   logic                              unused;
@@ -244,6 +245,8 @@ module dzh_host
       .rst          (rst),
       .slow         (hostq.slow),
       .verdict      (hostq.verdict),
+      .rx_mark      (ts.rx_mark),
+      .rx_ts        (ts.rx_ts),
       .m_axis_tvalid(m_axis_slow_tvalid),
       .m_axis_tready(m_axis_slow_tready),
       .m_axis_tdata (m_axis_slow_tdata),
@@ -255,6 +258,6 @@ module dzh_host
 
   // protection, strobes and low address bits are ignored
   assign unused = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, s_axil_awaddr[1:0],
-                    s_axil_araddr[1:0]};
+                    s_axil_araddr[1:0], ts.now, ts.tx_ts};
 
 endmodule

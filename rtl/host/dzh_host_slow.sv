@@ -4,17 +4,19 @@ module dzh_host_slow
     parameter  int ROWS   = 64,
     localparam int DROP_W = $clog2(NUM_PORTS + 1)
 ) (
-    input  logic                          clk,
-    input  logic                          rst,
-    input  dzh_frame_beat_t               slow         [NUM_PORTS],
-    input  dzh_verdict_t                  verdict      [NUM_PORTS],
-    output logic                          m_axis_tvalid,
-    input  logic                          m_axis_tready,
-    output logic            [AXIS_DW-1:0] m_axis_tdata,
-    output logic            [AXIS_KW-1:0] m_axis_tkeep,
-    output logic                          m_axis_tlast,
-    output logic                          frame_done,
-    output logic            [ DROP_W-1:0] drop_count
+    input  logic                                      clk,
+    input  logic                                      rst,
+    input  dzh_frame_beat_t                           slow         [NUM_PORTS],
+    input  dzh_verdict_t                              verdict      [NUM_PORTS],
+    input  logic            [NUM_PORTS-1:0]           rx_mark,
+    input  logic            [NUM_PORTS-1:0][TS_W-1:0] rx_ts,
+    output logic                                      m_axis_tvalid,
+    input  logic                                      m_axis_tready,
+    output logic            [  AXIS_DW-1:0]           m_axis_tdata,
+    output logic            [  AXIS_KW-1:0]           m_axis_tkeep,
+    output logic                                      m_axis_tlast,
+    output logic                                      frame_done,
+    output logic            [   DROP_W-1:0]           drop_count
 );
 
   localparam int ROW_AW = $clog2(ROWS);
@@ -49,6 +51,7 @@ module dzh_host_slow
   logic         [ NUM_PORTS-1:0][FRAME_ID_W-1:0] head_frame_id;
   logic         [ NUM_PORTS-1:0]                 head_good;
   dzh_verdict_e                                  head_reason   [NUM_PORTS];
+  logic         [ NUM_PORTS-1:0][      TS_W-1:0] head_stamp;
   logic         [ NUM_PORTS-1:0]                 head_done;
   logic         [ NUM_PORTS-1:0]                 read_request;
   logic         [ NUM_PORTS-1:0]                 read_grant;
@@ -65,6 +68,7 @@ module dzh_host_slow
   logic         [FRAME_ID_W-1:0]                 frame_id;
   logic                                          good;
   dzh_verdict_e                                  reason;
+  logic         [      TS_W-1:0]                 stamp;
   logic         [     LEN_W-1:0]                 rows_left;
   logic         [     LEN_W-1:0]                 beats_left;
   logic                                          read;
@@ -92,12 +96,15 @@ module dzh_host_slow
         .rst          (rst),
         .beat         (slow[p]),
         .verdict      (verdict[p]),
+        .rx_mark      (rx_mark[p]),
+        .rx_ts        (rx_ts[p]),
         .head_ready   (head_ready[p]),
         .head_row     (head_row[p]),
         .head_length  (head_length[p]),
         .head_frame_id(head_frame_id[p]),
         .head_good    (head_good[p]),
         .head_reason  (head_reason[p]),
+        .head_stamp   (head_stamp[p]),
         .head_done    (head_done[p]),
         .read_request (read_request[p]),
         .read_row     (row),
@@ -178,6 +185,7 @@ module dzh_host_slow
       frame_id   <= head_frame_id[next_port];
       good       <= head_good[next_port];
       reason     <= head_reason[next_port];
+      stamp      <= head_stamp[next_port];
       rows_left  <= (head_length[next_port] + ROW_ROUND) >> $clog2(ROW_W / 8);
       beats_left <= (head_length[next_port] + BEAT_ROUND) >> $clog2(AXIS_KW);
     end else begin
@@ -200,6 +208,9 @@ module dzh_host_slow
       header_beat.data[15] = good;
       header_beat.data[31:16] = length;
       header_beat.data[47:32] = frame_id;
+    end
+    if (state == SEND_STAMP) begin
+      header_beat.data = stamp;
     end
     header_beat.keep = '1;
     header_beat.last = state == SEND_STAMP && length == '0;

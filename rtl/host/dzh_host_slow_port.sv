@@ -11,12 +11,15 @@ module dzh_host_slow_port
     input  logic                             rst,
     input  dzh_frame_beat_t                  beat,
     input  dzh_verdict_t                     verdict,
+    input  logic                             rx_mark,
+    input  logic            [      TS_W-1:0] rx_ts,
     output logic                             head_ready,
     output logic            [    ROW_AW-1:0] head_row,
     output logic            [     LEN_W-1:0] head_length,
     output logic            [FRAME_ID_W-1:0] head_frame_id,
     output logic                             head_good,
     output dzh_verdict_e                     head_reason,
+    output logic            [      TS_W-1:0] head_stamp,
     input  logic                             head_done,
     input  logic                             read_request,
     input  logic            [    ROW_AW-1:0] read_row,
@@ -30,6 +33,8 @@ module dzh_host_slow_port
   localparam int FILL_W = $clog2(ROW_BYTES);
   localparam int FRAME_AW = $clog2(FRAMES);
   localparam int EARLY = 4;
+  localparam int STAMPS = 4;
+  localparam int STAMP_AW = $clog2(STAMPS);
   localparam logic [ROW_AW:0] ROW_CAPACITY = (ROW_AW + 1)'(ROWS);
   localparam logic [FILL_W+1:0] FULL_FILL = (FILL_W + 2)'(ROW_BYTES);
   localparam logic [FRAME_AW:0] FRAME_CAPACITY = (FRAME_AW + 1)'(FRAMES);
@@ -42,6 +47,7 @@ module dzh_host_slow_port
     logic                  known;
     logic                  good;
     dzh_verdict_e          reason;
+    logic [TS_W-1:0]       stamp;
   } frame_t;
 
   typedef struct packed {
@@ -67,6 +73,7 @@ module dzh_host_slow_port
   logic                             in_good;
   dzh_verdict_e                     in_reason;
   logic         [   FRAME_ID_W-1:0] in_verdict_id;
+  logic         [         TS_W-1:0] in_stamp;
   logic                             unused;
 
   // aligned beat
@@ -77,6 +84,7 @@ module dzh_host_slow_port
   logic         [         LANE_W:0] align_count;
   logic         [      LANES*8-1:0] align_data;
   logic         [   FRAME_ID_W-1:0] align_frame_id;
+  logic         [         TS_W-1:0] align_stamp;
   logic                             in_frame;
   logic         [      LANES*8-1:0] kept_data;
   logic         [       LANE_W-1:0] first_lane;
@@ -89,6 +97,7 @@ module dzh_host_slow_port
   logic         [         ROW_AW:0] frame_start;
   logic                             frame_dropped;
   logic         [   FRAME_ID_W-1:0] frame_id;
+  logic         [         TS_W-1:0] frame_stamp;
   logic         [ROW_W+LANES*8-1:0] window;
   logic         [       FILL_W+1:0] total;
   logic         [        ROW_W-1:0] base;
@@ -121,6 +130,26 @@ module dzh_host_slow_port
   verdict_t                         early          [ EARLY];
   frame_t                           new_frame;
 
+  // RX stamps by frame id
+  // Every frame start is marked and counted here exactly as the MAC numbers its frames, so the
+  // stamp of a frame is found by its id even when the next start has already been stamped.
+  logic         [     STAMP_AW-1:0] stamp_count;
+  logic         [         TS_W-1:0] stamps         [STAMPS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stamp_count <= '0;
+    end else if (rx_mark) begin
+      stamp_count <= stamp_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_mark) begin
+      stamps[stamp_count] <= rx_ts;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       in_valid   <= 1'b0;
@@ -141,6 +170,7 @@ module dzh_host_slow_port
     in_good       <= verdict.good;
     in_reason     <= verdict.reason;
     in_verdict_id <= verdict.frame_id;
+    in_stamp      <= stamps[beat.frame_id[STAMP_AW-1:0]];
   end
 
   // the frame's offset, port and length are known by other means
@@ -190,6 +220,7 @@ module dzh_host_slow_port
     align_count    <= lane_count;
     align_data     <= kept_data >> {first_lane, 3'b000};
     align_frame_id <= in_frame_id;
+    align_stamp    <= in_stamp;
   end
 
   // append to the residue and cut full rows
@@ -215,7 +246,8 @@ module dzh_host_slow_port
       length  <= base_length + LEN_W'(align_count);
     end
     if (align_valid && align_first) begin
-      frame_id <= align_frame_id;
+      frame_id    <= align_frame_id;
+      frame_stamp <= align_stamp;
     end
   end
 
@@ -313,7 +345,8 @@ module dzh_host_slow_port
         frame_id: align_first ? align_frame_id : frame_id,
         known: 1'b0,
         good: 1'b0,
-        reason: VERDICT_GOOD
+        reason: VERDICT_GOOD,
+        stamp: align_first ? align_stamp : frame_stamp
     };
     for (int e = EARLY - 1; e >= 0; e--) begin
       if (early_valid[e] && early[e].frame_id == new_frame.frame_id) begin
@@ -361,6 +394,7 @@ module dzh_host_slow_port
   assign head_frame_id = frames[frame_head].frame_id;
   assign head_good = frames[frame_head].good;
   assign head_reason = frames[frame_head].reason;
+  assign head_stamp = frames[frame_head].stamp;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -260,7 +260,8 @@ module dzh_t2t
       .m_axis_reject_tlast (m_axis_reject_tlast),
       .csr                 (u_csr),
       .tbl                 (u_tbl),
-      .hostq               (u_hostq)
+      .hostq               (u_hostq),
+      .ts                  (u_ts)
   );
 
 endmodule

@@ -94,8 +94,13 @@ module dzh_ts
   logic [TS_W-1:0] now;
   logic [    31:0] now_frac;
   always_ff @(posedge clk) begin
-    now      <= {time_hi + {30'b0, carry_lo}, time_lo};
-    now_frac <= time_frac;
+    if (rst) begin
+      now      <= '0;
+      now_frac <= '0;
+    end else begin
+      now      <= {time_hi + {30'b0, carry_lo}, time_lo};
+      now_frac <= time_frac;
+    end
   end
   assign ts.now = now;
 
@@ -121,13 +126,16 @@ module dzh_ts
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [TS_W-1:0] rx_stamp;
+    logic            rx_new;
     logic [TS_W-1:0] tx_stamp;
 
     always_ff @(posedge clk) begin
       if (rst) begin
         rx_stamp <= '0;
+        rx_new   <= 1'b0;
         tx_stamp <= '0;
       end else begin
+        rx_new <= rx_sof_q[p];
         if (rx_sof_q[p]) begin
           rx_stamp <= rx_now_q;
         end
@@ -137,8 +145,9 @@ module dzh_ts
       end
     end
 
-    assign ts.rx_ts[p] = rx_stamp;
-    assign ts.tx_ts[p] = tx_stamp;
+    assign ts.rx_ts[p]   = rx_stamp;
+    assign ts.rx_mark[p] = rx_new;
+    assign ts.tx_ts[p]   = tx_stamp;
   end
 
   // register reads

@@ -3,6 +3,7 @@ rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_csr_if.sv
 rtl/if/dzh_tbl_if.sv
 rtl/if/dzh_hostq_if.sv
+rtl/if/dzh_ts_if.sv
 rtl/lib/dzh_ram_sp.sv
 rtl/lib/dzh_ram_1r1w.sv
 rtl/host/dzh_host_axil.sv

@@ -121,6 +121,7 @@ module dzh_host_tb;
   dzh_csr_if u_csr ();
   dzh_tbl_if u_tbl ();
   dzh_hostq_if u_hostq ();
+  dzh_ts_if u_ts ();
 
   dzh_host u_dut (
       .clk                 (clk),
@@ -171,7 +172,8 @@ module dzh_host_tb;
       .m_axis_reject_tlast (m_axis_reject_tlast),
       .csr                 (u_csr),
       .tbl                 (u_tbl),
-      .hostq               (u_hostq)
+      .hostq               (u_hostq),
+      .ts                  (u_ts)
   );
 
   // bus functional models
@@ -287,8 +289,12 @@ module dzh_host_tb;
   dzh_feed_event_t event_in  [NUM_VENUES+1];
   dzh_frame_beat_t slow_in   [   NUM_PORTS];
   dzh_verdict_t    verdict_in[   NUM_PORTS];
+  logic            mark_in   [   NUM_PORTS];
+  logic [TS_W-1:0] stamp_in  [   NUM_PORTS];
 
   initial begin
+    foreach (mark_in[i]) mark_in[i] = 1'b0;
+    foreach (stamp_in[i]) stamp_in[i] = '0;
     foreach (reject_in[i]) reject_in[i] = '0;
     foreach (event_in[i]) event_in[i] = '0;
     foreach (slow_in[i]) slow_in[i] = '0;
@@ -304,7 +310,13 @@ module dzh_host_tb;
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_slow_in
     assign u_hostq.slow[i] = slow_in[i];
     assign u_hostq.verdict[i] = verdict_in[i];
+    assign u_ts.rx_mark[i] = mark_in[i];
+    assign u_ts.rx_ts[i] = stamp_in[i];
+    assign u_ts.tx_ts[i] = '0;
+    assign u_ts.rx_sof[i] = 1'b0;
+    assign u_ts.tx_sof[i] = 1'b0;
   end
+  assign u_ts.now = '0;
 
   // csr target stand-ins: target t owns four registers from STUB_BASE + t * STUB_STRIDE, returns
   // a fresh random value for each read of them and random noise in cycles that carry no read data

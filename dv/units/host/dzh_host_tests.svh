@@ -851,6 +851,7 @@ typedef struct {
   bit                    good;
   dzh_verdict_e          reason;
   bit                    discard;
+  logic [TS_W-1:0]       stamp;
   logic [7:0]            bytes[$];
 } slow_frame_t;
 
@@ -861,6 +862,14 @@ logic [FRAME_ID_W-1:0] slow_next_id[NUM_PORTS];
 // the frame's last beat and after the verdict of the frame before
 dzh_frame_beat_t slow_beats[NUM_PORTS][$];
 dzh_verdict_t    slow_verdicts[NUM_PORTS][$];
+
+// RX stamp marks as the time unit gives them, one per frame start and counted from reset, so a
+// frame's stamp sits in the slot of its frame id; a mark comes at least one cycle before the
+// frame's first beat
+bit              slow_marks[NUM_PORTS][$];
+logic [TS_W-1:0] slow_stamps[NUM_PORTS][$];
+int unsigned     slow_mark_count[NUM_PORTS];
+localparam int SLOW_STAMP_SLOTS = 4;
 
 task automatic slow_build(input int port, input int unsigned frames, input int unsigned gap_max,
                           input int unsigned long_pct, input int unsigned discard_pct);
@@ -875,6 +884,8 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
   int unsigned     at;
   bit              opened;
   int unsigned     previous_at;
+  logic [TS_W-1:0] frame_stamps[$];
+  int unsigned     next_frame;
 
   for (int unsigned f = 0; f < frames; f++) begin
     frame.bytes.delete();
@@ -882,6 +893,8 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
     frame.good = $urandom_range(1);
     frame.reason = frame.good ? VERDICT_GOOD : dzh_verdict_e'($urandom_range(6, 1));
     frame.discard = $urandom_range(99) < discard_pct;
+    frame.stamp = {32'($urandom), 32'($urandom)};
+    frame_stamps.push_back(frame.stamp);
     case ($urandom_range(
         19
     ))
@@ -955,8 +968,34 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
     slow_sent[port].push_back(frame);
   end
 
-  slow_beats[port] = beats;
-  slow_verdicts[port] = verdicts;
+  // marks in the cycle before each first beat, or in cycles of their own when that one is taken
+  // or when marks of frames that never reach the host must come first
+  next_frame = 0;
+  foreach (beats[i]) begin
+    if (beats[i].valid && beats[i].first) begin
+      int unsigned slot = beats[i].frame_id % SLOW_STAMP_SLOTS;
+      while (slow_mark_count[port] % SLOW_STAMP_SLOTS != slot) begin
+        slow_beats[port].push_back('0);
+        slow_verdicts[port].push_back('0);
+        slow_marks[port].push_back(1'b1);
+        slow_stamps[port].push_back(TS_W'({$urandom, $urandom}));
+        slow_mark_count[port]++;
+      end
+      if (slow_marks[port].size() == 0 || slow_marks[port][$]) begin
+        slow_beats[port].push_back('0);
+        slow_verdicts[port].push_back('0);
+        slow_marks[port].push_back(1'b0);
+        slow_stamps[port].push_back('0);
+      end
+      slow_marks[port][$] = 1'b1;
+      slow_stamps[port][$] = frame_stamps[next_frame++];
+      slow_mark_count[port]++;
+    end
+    slow_beats[port].push_back(beats[i]);
+    slow_verdicts[port].push_back(verdicts[i]);
+    slow_marks[port].push_back(1'b0);
+    slow_stamps[port].push_back(TS_W'({$urandom, $urandom}));
+  end
 endtask
 
 // all ports at once, cycle by cycle
@@ -968,9 +1007,12 @@ task automatic slow_drive();
     for (int p = 0; p < NUM_PORTS; p++) begin
       slow_in[p] = '0;
       verdict_in[p] = '0;
+      mark_in[p] = 1'b0;
       if (slow_beats[p].size() != 0) begin
         slow_in[p] = slow_beats[p].pop_front();
         verdict_in[p] = slow_verdicts[p].pop_front();
+        mark_in[p] = slow_marks[p].pop_front();
+        stamp_in[p] = slow_stamps[p].pop_front();
         busy = 1'b1;
       end
     end
@@ -1020,7 +1062,11 @@ task automatic slow_check(input bit no_loss);
               "port %0d frame %0d of %0d bytes sent, above the buffer", port, frame.frame_id, length
               ));
         end
-        if (u_slow_snk.beats[i+1].data !== '0 || u_slow_snk.beats[i].last ||
+        if (u_slow_snk.beats[i+1].data !== frame.stamp) begin
+          fail($sformatf("port %0d frame %0d stamp %h, expected %h", port, frame.frame_id,
+                         u_slow_snk.beats[i+1].data, frame.stamp));
+        end
+        if (u_slow_snk.beats[i].last ||
             u_slow_snk.beats[i+1].last !== (length == 0)) begin
           fail("slow header framing");
         end
@@ -1194,9 +1240,13 @@ task automatic test_reset();
     foreach (slow_in[p]) begin
       slow_in[p] = '0;
       verdict_in[p] = '0;
+      mark_in[p] = 1'b0;
       slow_beats[p].delete();
       slow_verdicts[p].delete();
+      slow_marks[p].delete();
+      slow_stamps[p].delete();
       slow_sent[p].delete();
+      slow_mark_count[p] = 0;
     end
     wait_cycles($urandom_range(4, 1));
     u_reject_snk.clear();

@@ -1,0 +1,6 @@
+rtl/pkg/dzh_pkg.sv
+rtl/pkg/dzh_regs_pkg.sv
+rtl/if/dzh_csr_if.sv
+rtl/if/dzh_ts_if.sv
+rtl/ts/dzh_ts.sv
+dv/units/ts/dzh_ts_tb.sv

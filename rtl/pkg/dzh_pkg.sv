@@ -70,7 +70,7 @@ package dzh_pkg;
   localparam int COUNT_W = 5;
   localparam int FRAME_ID_W = 16;
   localparam int OFS_W = 14;
-  localparam int TX_LANES = 8;
+  localparam int TX_LANES = 16;
   localparam int TS_W = 64;
   localparam int SEQ_W = 64;
   localparam int FIELD_W = 64;
@@ -359,7 +359,7 @@ package dzh_pkg;
     logic                     valid;
     logic                     first;
     logic                     last;
-    logic [3:0]               count;
+    logic [4:0]               count;
     logic [TX_LANES-1:0][7:0] data;
   } dzh_tx_beat_t;
 

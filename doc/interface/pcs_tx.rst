@@ -4,13 +4,13 @@ TX MAC and PCS (dzh_pcs_tx)
 One dzh_pcs_tx instance per port turns the frame beats of dzh_ord into SerDes words. It adds the
 preamble, SFD, padding and FCS, keeps the inter-frame gap, encodes 64B/66B blocks, scrambles them
 and packs them into the TX word. Frames always start in lane 0 of a block (type 0x78), so the
-start block is the first block after the gap. Blocks are made as they are needed, so a start
+start block is the first block after the gap. Blocks are made as they are needed, and a start
 block takes the next block boundary at which the gap allows it.
 
-Only the 10G gearbox is built. The word is 32 bits wide in bits 31:0 of ``tx_word`` (bit 0 is
-sent first), and the upper bits of an 80-bit word are driven low. The 66-bit block stream and the
-block queue in front of the gearbox do not depend on the word width, which keeps room for the
-80-bit gearbox of 25G.
+The encoder turns one beat into up to two blocks per cycle and the gearbox loads up to two blocks
+per cycle, which is what 25G needs. At 10G the word is 32 bits wide and is placed in bits 31:0 of
+``tx_word`` (bit 0 is sent first). In the large build the upper bits are driven low at 10G, and at
+25G the whole 80-bit word is used. The small build has a 32-bit word and runs at 10G only.
 
 Ports
 ^^^^^
@@ -59,7 +59,7 @@ while ``valid`` is low. The source holds a beat unchanged until it is taken.
 The rules for the source are:
 
 * The first beat has ``first`` set and the last beat has ``last`` set. A one-beat frame has both.
-* Every beat except the last has ``count`` = 8. The last beat has ``count`` from 1 to 8.
+* Every beat except the last has ``count`` = 16. The last beat has ``count`` from 1 to 16.
 * Once the first beat of a frame has been taken, ``valid`` must be asserted in every cycle in
   which ``ready`` is asserted, until the last beat has been taken. A frame therefore has no gaps
   and dzh_pcs_tx never runs out of blocks inside a frame.
@@ -73,9 +73,9 @@ into blocks. The gap to the previous frame is kept by holding the start block at
 input, not by holding ``ready`` low. A frame offered early therefore waits inside dzh_pcs_tx.
 ``ready`` is low while ``core_rst`` is asserted.
 
-Inside a frame, ``ready`` is asserted while the block queue in front of the gearbox has room. At
-10G the queue fills in the first few cycles of a frame, after which beats are taken at the block
-rate of the line (16 beats in 33 cycles).
+Inside a frame, ``ready`` is asserted while the block queue in front of the gearbox has room.
+The queue fills in the first few cycles of a frame, after which beats are taken at the block rate
+of the line, 8 beats in 33 cycles at 10G and 20 beats in 33 cycles at 25G.
 
 Block stream
 ^^^^^^^^^^^^
@@ -83,12 +83,13 @@ Block stream
 A frame of L bytes is sent as a start block, the data blocks and a terminate block. The stream
 after the start block holds the frame bytes, zero padding up to P = max(L, 60) bytes, and the
 four FCS bytes. The FCS is the CRC-32 of the P bytes, complemented and sent least significant
-byte first. Data block j carries stream bytes 8j to 8j+7, and beat j of the frame lands in data
-block j unchanged. The terminate block carries the last (P + 4) mod 8 stream bytes.
+byte first. Data block j carries stream bytes 8j to 8j+7, so beat i of the frame lands in data
+blocks 2i and 2i+1 unchanged. The terminate block carries the last (P + 4) mod 8 stream bytes.
 
 The last FCS block is the block that carries the last FCS byte. It is the terminate block unless
 (P + 4) mod 8 = 0, in which case it is the last data block and a terminate block with no data
-(type 0x87) follows it.
+(type 0x87) follows it. Counting the start block as block 0, the last FCS block is block
+n = floor((P + 11) / 8).
 
 .. list-table:: Blocks sent by dzh_pcs_tx
    :header-rows: 1
@@ -122,16 +123,25 @@ bytes of the terminate block after the terminate character stay idle characters.
 Scrambler and gearbox
 ^^^^^^^^^^^^^^^^^^^^^
 
-Blocks wait unscrambled in a four-entry queue. The gearbox loads the head of the queue in a cycle
-in which it holds fewer than 32 bits, scrambles its 64 payload bits with the self-synchronizing
-scrambler of IEEE 802.3 clause 49.2.6 (1 + x^39 + x^58) in the same cycle and adds the block to
-its bit buffer. The word formed from the buffer goes to the ``tx_word`` register. A block is
-committed in the cycle it is loaded, because the word formed in that cycle always holds its first
-bit. Loads follow a fixed pattern of 16 loads in every 33 cycles, with intervals of 2 or 3
-cycles, whatever the traffic. When the queue is empty, or its head is a start block that the gap
-does not yet allow, the gearbox loads an idle or remote fault block made on the spot. The
-gearbox starts empty at reset, so the first word it forms starts a block. The scrambler state is
-not reset, which a self-synchronizing descrambler does not need.
+Blocks wait unscrambled in an eight-entry queue. In every cycle the gearbox loads as many blocks
+as it needs to fill the word, scrambles their 64 payload bits with the self-synchronizing
+scrambler of IEEE 802.3 clause 49.2.6 (1 + x^39 + x^58) and adds them to its bit buffer. With W
+the word width (32 at 10G, 80 at 25G) and h the number of bits held, it loads one block when
+h < W, and at 25G two blocks when h < W - 66. At 10G this gives 16 loads in every 33 cycles with
+intervals of 2 or 3 cycles. At 25G one block is loaded in every cycle and a second one in 7 of
+every 33 cycles. The pattern does not depend on the traffic.
+
+A block is committed in the cycle it is loaded, because the word formed in that cycle always
+holds its first bit. Block k of a frame (the start block being block 0) is therefore loaded in
+cycle S + floor((b + 66 k) / W), where S is the cycle in which the start block is loaded and b
+is the bit of that word at which the start block begins (an even number below W).
+
+When the queue is empty, or its head is a start block that the gap does not yet allow, the
+gearbox loads an idle or remote fault block made on the spot. At 25G, when a start block is the
+only block in the queue in a cycle with two loads, an idle block is loaded first and the start
+block second, because the first data block is not in the queue yet. The gearbox starts empty at
+reset, so the first word it forms starts a block. The scrambler state is not reset, which a
+self-synchronizing descrambler does not need.
 
 Inter-frame gap
 ^^^^^^^^^^^^^^^
@@ -142,26 +152,70 @@ bytes, the terminate character included) plus 8 for every idle or remote fault b
 A deficit idle count d from 0 to 3 follows IEEE 802.3 clause 46.3.1.4. The start block goes at the
 first block boundary at which g >= 9 + d, and after every frame d becomes max(0, d + 12 - g). The
 count is cleared by reset. With a frame waiting, the gap is therefore 16 - k bytes if
-k <= 7 - d, and 24 - k bytes otherwise, so the average gap is at least 12 bytes. The gap after an
-aborted frame is the same as if the frame had not been aborted.
+k <= 7 - d, and 24 - k bytes otherwise, so the average gap is at least 12 bytes. The rule is the
+same at both rates, and the gap after an aborted frame is the same as if the frame had not been
+aborted.
+
+Because g >= 9 and a terminate block holds at most 8 byte times of gap, at least one idle or
+remote fault block is sent between the last block of a frame and the next start block.
 
 Abort
 ^^^^^
 
-The last FCS block of every frame waits unscrambled at the gearbox input, and ``fcs_waiting`` is
-asserted from the cycle in which it becomes the head of the queue through the cycle in which it
-is loaded. If ``abort_req`` is asserted in any of these cycles, the block is replaced by an error
-block when it is loaded, so the last FCS byte never reaches the wire and the frame ends in error
-characters. A receiver that follows IEEE 802.3 clause 49.2.11 reports an error for the frame.
-Because the whole block is replaced, the FCS bytes it held are not sent in any form. The other
-blocks of the frame are unchanged, and when the last FCS block is a data block the terminate
-block with no data still follows the error block.
+The last FCS block of every frame waits unscrambled at the gearbox input. ``fcs_waiting`` is
+asserted from the cycle in which it becomes one of the two blocks at the head of the queue
+through the cycle in which it is loaded. If ``abort_req`` is asserted in any of these cycles, the
+block is replaced by an error block when it is loaded. The abort is decided in the load cycle
+also when the last FCS block and the block after it are loaded into the same word, in which case
+the block after it is scrambled behind the error block.
+
+An aborted frame of n + 1 blocks (n as in the block stream) looks as follows on the wire:
+
+#. The start block and blocks 1 to n - 1, unchanged. The receiver gets the first 8(n - 1) stream
+   bytes.
+#. An error block in place of block n. The stream bytes it held, among them the last FCS byte,
+   are not sent in any form.
+#. When block n was a data block, the terminate block with no data (type 0x87).
+#. At least one idle or remote fault block, then the next start block after the same gap as for
+   a frame that was not aborted.
+
+A receiver that follows IEEE 802.3 clause 49.2.11 reports an error for the frame. The idle block
+before the next start block is needed because the receive state machine of clause 49 turns a
+start block that directly follows an error block into an error, and that frame would be lost.
 
 ``end_commit`` pulses in the cycle after the load, with the word that carries the first bit of
 the last FCS block or of the error block that replaced it, and ``end_aborted`` is asserted with it
-for an aborted frame. The last FCS block of a frame is loaded a fixed number of loads after its
-start block (the number of blocks in between), so its commit cycle is known from the start
-commit and the frame length.
+for an aborted frame.
+
+Commit point
+^^^^^^^^^^^^
+
+The last FCS block of a frame of L bytes is loaded, and its abort decided, in cycle
+
+    E = S + floor((b + 66 n) / W),  n = floor((max(L, 60) + 11) / 8)
+
+with S, b and W as in the gearbox section. ``end_commit`` pulses in E + 1 and ``start_commit`` in
+S + 1. The start offset b is 0 to 30 at 10G and 0 to 78 at 25G.
+
+Let T be the cycle in which the first beat is taken. When the port is idle and the gap is already
+met in T, the start block is loaded in the first load cycle after T. That is S = T + 1 at 25G
+and S = T + 1 to T + 3 at 10G. The commit point then lies in the following range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - E - T
+     - Example, L <= 60 (n = 8)
+   * - 10G
+     - 1 + floor(66 n / 32) to 3 + floor((30 + 66 n) / 32)
+     - 17 to 20
+   * - 25G
+     - 1 + floor(66 n / 80) to 1 + floor((78 + 66 n) / 80)
+     - 7 to 8
+
+When the start block waits for the gap, S is later than T + 1 by the wait, and the formula for
+E in terms of S still holds.
 
 Latency
 ^^^^^^^
@@ -174,15 +228,20 @@ with the word that carries the first bit of the start block.
    :header-rows: 1
 
    * - Path
-     - Cycles
+     - 10G cycles
+     - 25G cycles
    * - First beat taken to start block at the gearbox input
      - 1
-   * - Wait for the next gearbox load (10G)
+     - 1
+   * - Wait for the next gearbox load
      - 0 to 2
+     - 0
    * - Load, scramble and word register
+     - 1
      - 1
    * - Total
      - 2 to 4
+     - 2
 
 Underrun
 ^^^^^^^^
@@ -190,6 +249,20 @@ Underrun
 If the gearbox needs a block inside a frame and the queue is empty, which the beat protocol
 rules out, an error block is loaded in its place, the frame goes on, and the underrun counter
 counts the event.
+
+Rate
+^^^^
+
+The port rate is the RATE bit of the RX PCS CTRL register of the same port. dzh_pcs_tx keeps its
+own copy, taken from every write to that address, and shows it in STATUS.RATE. The copy only
+selects the word width of its own port, so a rate change never disturbs another port.
+
+The new rate applies from the cycle after the write. The block stream and the bit buffer are
+kept as they are, and only the number of bits taken per cycle changes. A frame in flight is
+therefore sent on at the new rate with every block unchanged, and it ends with ``end_commit`` as
+usual, but the commit point formula does not hold for it. The far end loses block lock when the
+rate changes, so that frame is lost on the wire. In the small build the copy is kept and shown,
+and the port stays at 10G.
 
 Reset
 ^^^^^
@@ -199,14 +272,8 @@ word, with which a receiver cannot gain block lock, and ``ready``, ``fcs_waiting
 pulses are low. The pattern is still on ``tx_word`` in the first cycle after reset, and the word of
 the second cycle starts a block. The first beat can be taken in the first cycle after reset. A
 frame in progress when ``core_rst`` is asserted is lost, and the receiver at the far end loses
-block lock. The counters, the rate copy and the deficit idle count are cleared.
-
-Rate
-^^^^
-
-The port rate is the RATE bit of the RX PCS CTRL register of the same port. dzh_pcs_tx keeps its
-own copy, taken from every write to that address, and shows it in STATUS.RATE. Only 10G is built,
-and with RATE = 1 the port keeps sending at 10G.
+block lock. The counters, the rate copy and the deficit idle count are cleared, so the port
+returns to 10G.
 
 Registers
 ^^^^^^^^^

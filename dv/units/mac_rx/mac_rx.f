@@ -6,5 +6,6 @@ rtl/if/dzh_csr_if.sv
 rtl/mac_rx/dzh_crc32_xor.sv
 rtl/mac_rx/dzh_mac_rx.sv
 rtl/mac_rx/dzh_mac_rx_chk.sv
+dv/lib/dzh_crc_model_pkg.sv
 dv/units/mac_rx/bind_mac_rx.sv
 dv/units/mac_rx/tb_mac_rx.sv

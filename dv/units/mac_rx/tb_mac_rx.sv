@@ -1,6 +1,7 @@
 module tb_mac_rx;
   import dzh_pkg::*;
   import dzh_regs_pkg::*;
+  import dzh_crc_model_pkg::*;
 
   localparam int PORT = 1;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -55,25 +56,10 @@ module tb_mac_rx;
   bit orphan = 0;
   frame_c by_id[int];
   frame_c verdict_wait[$];
-  logic [31:0] crc_table[256];
 
   function automatic void fail(input string text);
     errors++;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
-  endfunction
-
-  function automatic void build_crc_table();
-    for (int i = 0; i < 256; i++) begin
-      logic [31:0] c = 32'(i);
-      for (int b = 0; b < 8; b++) c = c[0] ? (c >> 1) ^ 32'hEDB88320 : (c >> 1);
-      crc_table[i] = c;
-    end
-  endfunction
-
-  function automatic logic [31:0] crc_of(input byte unsigned bytes[$]);
-    logic [31:0] c = '1;
-    foreach (bytes[i]) c = (c >> 8) ^ crc_table[(c[7:0]^bytes[i])&8'hFF];
-    return ~c;
   endfunction
 
   // frame with its expected verdict
@@ -105,7 +91,7 @@ module tb_mac_rx;
     end else if (f.bytes[16] == 8'h81 || f.bytes[16] == 8'h88) begin
       f.bytes[16] = 8'h08;
     end
-    c = crc_of(f.bytes);
+    c = crc32(f.bytes);
     if (kind == KIND_FCS) c[$urandom_range(0, 31)] ^= 1'b1;
     for (int i = 0; i < 4; i++) f.bytes.push_back(c[8*i+:8]);
     line_bytes = '{8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'hD5};
@@ -321,7 +307,6 @@ module tb_mac_rx;
     csr.req = '0;
     line.beat = '0;
     line.link = '0;
-    build_crc_table();
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);

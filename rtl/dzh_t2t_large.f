@@ -63,6 +63,7 @@ rtl/ord/dzh_ord_txi.sv
 rtl/ord/dzh_ord_port.sv
 rtl/ord/dzh_ord_log.sv
 rtl/ord/dzh_ord.sv
+rtl/pcs_tx/dzh_pcs_tx_pkg.sv
 rtl/pcs_tx/dzh_pcs_tx_enc.sv
 rtl/pcs_tx/dzh_pcs_tx_gbx.sv
 rtl/pcs_tx/dzh_pcs_tx.sv

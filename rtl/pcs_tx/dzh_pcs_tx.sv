@@ -11,70 +11,47 @@ module dzh_pcs_tx
     output logic             [SERDES_W-1:0] tx_word
 );
 
-  localparam int WORD_W = 32;
-
-  logic        head_valid;
-  logic [65:0] head_block;
-  logic        head_start;
-  logic        head_last_fcs;
-  logic        head_end;
-  logic [ 2:0] head_term_bytes;
-  logic        head_pop;
-  logic [31:0] word;
-  logic        start_commit;
-  logic        end_commit;
-  logic        end_aborted;
-  logic        underrun;
+  dzh_pcs_tx_pkg::dzh_pcs_tx_entry_t [1:0] head;
+  logic                              [1:0] head_valid;
+  logic                              [1:0] pop_count;
+  logic                                    rate;
+  logic                                    start_commit;
+  logic                                    end_commit;
+  logic                                    end_aborted;
+  logic                              [1:0] underrun;
 
   dzh_pcs_tx_enc u_enc (
-      .clk            (clk),
-      .rst            (rst),
-      .beat           (tx.beat[PORT]),
-      .ready          (tx.ready[PORT]),
-      .head_valid     (head_valid),
-      .head_block     (head_block),
-      .head_start     (head_start),
-      .head_last_fcs  (head_last_fcs),
-      .head_end       (head_end),
-      .head_term_bytes(head_term_bytes),
-      .head_pop       (head_pop)
+      .clk       (clk),
+      .rst       (rst),
+      .beat      (tx.beat[PORT]),
+      .ready     (tx.ready[PORT]),
+      .head      (head),
+      .head_valid(head_valid),
+      .pop_count (pop_count)
   );
 
   dzh_pcs_tx_gbx u_gbx (
-      .clk            (clk),
-      .rst            (rst),
-      .head_valid     (head_valid),
-      .head_block     (head_block),
-      .head_start     (head_start),
-      .head_last_fcs  (head_last_fcs),
-      .head_end       (head_end),
-      .head_term_bytes(head_term_bytes),
-      .head_pop       (head_pop),
-      .abort_req      (tx.abort_req[PORT]),
-      .local_fault    (tx.rx_link[PORT].local_fault),
-      .fcs_waiting    (tx.fcs_waiting[PORT]),
-      .word           (word),
-      .start_commit   (start_commit),
-      .end_commit     (end_commit),
-      .end_aborted    (end_aborted),
-      .underrun       (underrun)
+      .clk         (clk),
+      .rst         (rst),
+      .rate_25g    (HAS_25G && rate),
+      .head        (head),
+      .head_valid  (head_valid),
+      .pop_count   (pop_count),
+      .abort_req   (tx.abort_req[PORT]),
+      .local_fault (tx.rx_link[PORT].local_fault),
+      .fcs_waiting (tx.fcs_waiting[PORT]),
+      .word        (tx_word),
+      .start_commit(start_commit),
+      .end_commit  (end_commit),
+      .end_aborted (end_aborted),
+      .underrun    (underrun)
   );
 
   assign tx.start_commit[PORT] = start_commit;
   assign tx.end_commit[PORT]   = end_commit;
   assign tx.end_aborted[PORT]  = end_aborted;
 
-  // upper lanes of the 25G word stay low at 10G, and the reset pattern fills the whole word
-  always_comb begin
-    tx_word = '0;
-    tx_word[WORD_W-1:0] = word;
-    if (rst) begin
-      for (int i = WORD_W; i < SERDES_W; i += 32) begin
-        tx_word[i+:32] = 32'h00FF_00FF;
-      end
-    end
-  end
-
+  // registers
   // registers
   localparam logic [15:0] ADDR_RX_CTRL = port_addr(8'(PORT), PCS_RX_CTRL);
   localparam logic [15:0] ADDR_STATUS = port_addr(8'(PORT), PCS_TX_STATUS);
@@ -82,7 +59,6 @@ module dzh_pcs_tx
   localparam logic [15:0] ADDR_ABORTS = port_addr(8'(PORT), PCS_TX_ABORTS);
   localparam logic [15:0] ADDR_UNDERRUNS = port_addr(8'(PORT), PCS_TX_UNDERRUNS);
 
-  logic        rate;
   logic [31:0] frames;
   logic [31:0] aborts;
   logic [31:0] underruns;

@@ -1,17 +1,17 @@
 module dzh_pcs_tx_chk
   import dzh_pkg::*;
 (
-    input logic                clk,
-    input logic                rst,
-    input dzh_tx_beat_t        beat,
-    input logic                ready,
-    input logic                abort_req,
-    input logic                fcs_waiting,
-    input logic                start_commit,
-    input logic                end_commit,
-    input logic                end_aborted,
-    input logic                underrun,
-    input logic         [31:0] word
+    input logic                        clk,
+    input logic                        rst,
+    input dzh_tx_beat_t                beat,
+    input logic                        ready,
+    input logic                        abort_req,
+    input logic                        fcs_waiting,
+    input logic                        start_commit,
+    input logic                        end_commit,
+    input logic                        end_aborted,
+    input logic         [         1:0] underrun,
+    input logic         [SERDES_W-1:0] word
 );
 
   logic in_frame;
@@ -32,11 +32,11 @@ module dzh_pcs_tx_chk
   assert property (@(posedge clk) disable iff (rst) in_frame && ready |-> beat.valid);
 
   a_full_beats :
-  assert property (@(posedge clk) disable iff (rst) beat.valid && !beat.last |-> beat.count == 4'd8);
+  assert property (@(posedge clk) disable iff (rst) beat.valid && !beat.last |-> beat.count == 5'(TX_LANES));
 
   a_count_range :
   assert property (@(posedge clk) disable iff (rst)
-      beat.valid |-> beat.count >= 4'd1 && beat.count <= 4'd8);
+      beat.valid |-> beat.count >= 5'd1 && beat.count <= 5'(TX_LANES));
 
   a_first_marked :
   assert property (@(posedge clk) disable iff (rst) beat.valid && !in_frame |-> beat.first);
@@ -46,7 +46,7 @@ module dzh_pcs_tx_chk
 
   // sink behaviour
   a_no_underrun :
-  assert property (@(posedge clk) disable iff (rst) !underrun);
+  assert property (@(posedge clk) disable iff (rst) underrun == '0);
 
   a_aborted_with_end :
   assert property (@(posedge clk) disable iff (rst) end_aborted |-> end_commit);
@@ -61,6 +61,6 @@ module dzh_pcs_tx_chk
   assert property (@(posedge clk) rst |-> !ready && !fcs_waiting);
 
   a_reset_pattern :
-  assert property (@(posedge clk) rst |=> word == 32'h00FF_00FF);
+  assert property (@(posedge clk) rst |=> word[31:0] == 32'h00FF_00FF);
 
 endmodule

@@ -1,35 +1,33 @@
 module dzh_pcs_tx_enc
   import dzh_pkg::*;
+  import dzh_pcs_tx_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 4
+    parameter int QUEUE_DEPTH = 8
 ) (
-    input  logic                clk,
-    input  logic                rst,
+    input  logic                    clk,
+    input  logic                    rst,
     /* verilator lint_off UNUSEDSIGNAL */  // first is implied by the idle state
-    input  dzh_tx_beat_t        beat,
+    input  dzh_tx_beat_t            beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                ready,
-    output logic                head_valid,
-    output logic         [65:0] head_block,
-    output logic                head_start,
-    output logic                head_last_fcs,
-    output logic                head_end,
-    output logic         [ 2:0] head_term_bytes,
-    input  logic                head_pop
+    output logic                    ready,
+    output dzh_pcs_tx_entry_t [1:0] head,
+    output logic              [1:0] head_valid,
+    input  logic              [1:0] pop_count
 );
 
   localparam int QW = $clog2(QUEUE_DEPTH);
-  localparam logic [1:0] SYNC_DATA = 2'b10;
-  localparam logic [1:0] SYNC_CTRL = 2'b01;
+  localparam int CHUNK_BYTES = TX_LANES;
+  localparam int TAIL_BYTES = CHUNK_BYTES + 8;
+  localparam int COUNT_BITS = $bits(beat.count);
+  localparam logic [COUNT_BITS-1:0] FULL_COUNT = COUNT_BITS'(CHUNK_BYTES);
   localparam logic [63:0] START_PAYLOAD = 64'hD555_5555_5555_5578;
 
-  typedef struct packed {
-    logic [65:0] block;
-    logic        start;
-    logic        last_fcs;
-    logic        ends;
-    logic [2:0]  term_bytes;
-  } entry_t;
+  // beat 3 holds stream bytes 48 to 63, and padding ends at byte 60
+  localparam logic [2:0] PAD_LAST_INDEX = 3'd3;
+  localparam logic [COUNT_BITS-1:0] PAD_LAST_COUNT = COUNT_BITS'(12);
+  localparam logic [2:0] INDEX_PAST_PAD = 3'd4;
+
+  typedef logic [TAIL_BYTES-1:0][7:0] tail_t;
 
   function automatic logic [7:0] term_type(input logic [2:0] bytes);
     case (bytes)
@@ -45,36 +43,48 @@ module dzh_pcs_tx_enc
   endfunction
 
   // block queue
-  entry_t               queue        [QUEUE_DEPTH];
-  logic   [QW-1:0]      queue_rd;
-  logic   [QW-1:0]      queue_wr;
-  logic   [  QW:0]      queue_count;
-  logic                 queue_full;
-  logic                 push;
-  entry_t               push_entry;
+  dzh_pcs_tx_entry_t                        queue        [QUEUE_DEPTH];
+  logic              [         QW-1:0]      queue_rd;
+  logic              [         QW-1:0]      queue_wr;
+  logic              [           QW:0]      queue_count;
+  logic                                     room_one;
+  logic                                     room_two;
+  logic              [            1:0]      push_count;
+  dzh_pcs_tx_entry_t [            1:0]      push_entry;
 
   // chunk stage
-  logic                 chunk_valid;
-  logic   [   7:0][7:0] chunk_data;
-  logic   [   3:0]      chunk_count;
-  logic   [   3:0]      chunk_index;
-  logic                 chunk_final;
-  logic                 chunk_pad;
-  logic                 chunk_second;
-  logic   [  31:0]      crc;
-  logic                 in_frame;
-  logic   [   3:0]      beat_index;
+  logic                                     chunk_valid;
+  logic              [CHUNK_BYTES-1:0][7:0] chunk_data;
+  logic              [ COUNT_BITS-1:0]      chunk_count;
+  logic              [            2:0]      chunk_index;
+  logic                                     chunk_final;
+  logic                                     chunk_pad;
+  logic                                     chunk_second;
+  logic              [           31:0]      crc;
+  logic                                     in_frame;
+  logic              [            2:0]      beat_index;
 
-  logic                 take;
-  logic                 start_push;
-  logic                 chunk_push;
-  logic                 chunk_retire;
-  logic                 two_blocks;
+  logic                                     take;
+  logic                                     start_push;
+  logic                                     chunk_push;
+  logic                                     chunk_retire;
 
-  assign queue_full   = queue_count == (QW + 1)'(unsigned'(QUEUE_DEPTH));
-  assign two_blocks   = chunk_final && chunk_count >= 4'd4;
-  assign chunk_push   = chunk_valid && !queue_full;
-  assign chunk_retire = chunk_push && (!two_blocks || chunk_second);
+  assign room_one = queue_count <= (QW + 1)'(QUEUE_DEPTH - 1);
+  assign room_two = queue_count <= (QW + 1)'(QUEUE_DEPTH - 2);
+
+  // final chunk layout
+  logic [COUNT_BITS-1:0] tail_bytes;
+  logic [           1:0] data_blocks;
+  logic [           1:0] fcs_block;
+  logic [           2:0] term_bytes;
+
+  assign tail_bytes = chunk_count + COUNT_BITS'(4);
+  assign data_blocks = 2'(tail_bytes >> 3);
+  assign fcs_block = 2'((tail_bytes - COUNT_BITS'(1)) >> 3);
+  assign term_bytes = tail_bytes[2:0];
+
+  assign chunk_push = chunk_valid && room_two;
+  assign chunk_retire = chunk_push && (!chunk_final || data_blocks != 2'd2 || chunk_second);
 
   // beat intake
   always_comb begin
@@ -83,7 +93,7 @@ module dzh_pcs_tx_enc
     end else if (in_frame) begin
       ready = !chunk_valid || chunk_retire;
     end else begin
-      ready = !chunk_valid && !queue_full;
+      ready = !chunk_valid && room_one;
     end
   end
 
@@ -91,14 +101,12 @@ module dzh_pcs_tx_enc
   assign start_push = take && !in_frame;
 
   // running crc and fcs placement
-  logic [ 8:0][31:0] crc_after;
-  logic [31:0]       fcs;
-  typedef logic [14:0][7:0] tail_t;
-
-  tail_t tail;
+  logic  [CHUNK_BYTES:0][31:0] crc_after;
+  logic  [         31:0]       fcs;
+  tail_t                       tail;
 
   assign crc_after[0] = crc;
-  for (genvar n = 1; n <= 8; n++) begin : g_crc
+  for (genvar n = 1; n <= CHUNK_BYTES; n++) begin : g_crc
     dzh_crc32_xor #(
         .BYTES(n)
     ) u_crc (
@@ -109,46 +117,57 @@ module dzh_pcs_tx_enc
   end
 
   assign fcs = ~crc_after[chunk_count];
+  assign tail = tail_t'({
+    (8 * TAIL_BYTES)'(chunk_data) | ((8 * TAIL_BYTES)'(fcs) << (8 * chunk_count))
+  });
 
-  always_comb begin
-    tail = tail_t'(120'(chunk_data) | (120'(fcs) << (8 * chunk_count)));
-  end
+  function automatic dzh_pcs_tx_entry_t final_entry(
+      input tail_t bytes, input logic [1:0] slot, input logic [1:0] data_count,
+      input logic [1:0] fcs_slot, input logic [2:0] remainder);
+    dzh_pcs_tx_entry_t entry = '0;
+    logic [7:0][7:0] group = bytes[8*slot+:8];
+    if (slot < data_count) begin
+      entry.block = {group, SYNC_DATA};
+    end else begin
+      entry.block = {group[6:0], term_type(remainder), SYNC_CTRL};
+      entry.ends = 1'b1;
+      entry.term_bytes = remainder;
+    end
+    entry.last_fcs = slot == fcs_slot;
+    return entry;
+  endfunction
 
-  // block of the chunk stage
+  // blocks of this cycle
   always_comb begin
     push_entry = '0;
+    push_count = 2'd0;
     if (start_push) begin
-      push_entry.block = {START_PAYLOAD, SYNC_CTRL};
-      push_entry.start = 1'b1;
-    end else if (!chunk_final) begin
-      push_entry.block = {chunk_data, SYNC_DATA};
-    end else if (!two_blocks) begin
-      push_entry.block = {tail[6:0], term_type(3'(chunk_count + 4'd4)), SYNC_CTRL};
-      push_entry.last_fcs = 1'b1;
-      push_entry.ends = 1'b1;
-      push_entry.term_bytes = 3'(chunk_count + 4'd4);
-    end else if (!chunk_second) begin
-      push_entry.block = {tail[7:0], SYNC_DATA};
-      push_entry.last_fcs = chunk_count == 4'd4;
-    end else begin
-      push_entry.block = {tail[14:8], term_type(3'(chunk_count - 4'd4)), SYNC_CTRL};
-      push_entry.last_fcs = chunk_count != 4'd4;
-      push_entry.ends = 1'b1;
-      push_entry.term_bytes = 3'(chunk_count - 4'd4);
+      push_entry[0].block = {START_PAYLOAD, SYNC_CTRL};
+      push_entry[0].start = 1'b1;
+      push_count = 2'd1;
+    end else if (chunk_push && !chunk_final) begin
+      push_entry[0].block = {chunk_data[7:0], SYNC_DATA};
+      push_entry[1].block = {chunk_data[15:8], SYNC_DATA};
+      push_count = 2'd2;
+    end else if (chunk_push && chunk_second) begin
+      push_entry[0] = final_entry(tail, 2'd2, data_blocks, fcs_block, term_bytes);
+      push_count = 2'd1;
+    end else if (chunk_push) begin
+      push_entry[0] = final_entry(tail, 2'd0, data_blocks, fcs_block, term_bytes);
+      push_entry[1] = final_entry(tail, 2'd1, data_blocks, fcs_block, term_bytes);
+      push_count = (data_blocks == 2'd0) ? 2'd1 : 2'd2;
     end
   end
 
-  assign push = start_push || chunk_push;
-
   // chunk register
-  logic [7:0][7:0] beat_data;
-  logic [3:0]      index_now;
+  logic [CHUNK_BYTES-1:0][7:0] beat_data;
+  logic [            2:0]      index_now;
 
-  assign index_now = in_frame ? beat_index : 4'd0;
+  assign index_now = in_frame ? beat_index : 3'd0;
 
   always_comb begin
-    for (int lane = 0; lane < TX_LANES; lane++) begin
-      beat_data[lane] = (4'(unsigned'(lane)) < beat.count) ? beat.data[lane] : 8'h00;
+    for (int lane = 0; lane < CHUNK_BYTES; lane++) begin
+      beat_data[lane] = (COUNT_BITS'(unsigned'(lane)) < beat.count) ? beat.data[lane] : 8'h00;
     end
   end
 
@@ -160,47 +179,48 @@ module dzh_pcs_tx_enc
       beat_index <= '0;
       crc <= '1;
     end else begin
-      if (chunk_push && two_blocks && !chunk_second) begin
+      if (chunk_push && chunk_final && data_blocks == 2'd2 && !chunk_second) begin
         chunk_second <= 1'b1;
       end
 
       if (chunk_retire) begin
         chunk_valid <= 1'b0;
         chunk_second <= 1'b0;
-        crc <= chunk_final ? '1 : crc_after[8];
+        crc <= chunk_final ? '1 : crc_after[CHUNK_BYTES];
       end
 
       // pad chunks
       if (chunk_retire && chunk_pad) begin
         chunk_valid <= 1'b1;
         chunk_data  <= '0;
-        chunk_index <= chunk_index + 4'd1;
-        chunk_final <= chunk_index == 4'd6;
-        chunk_count <= (chunk_index == 4'd6) ? 4'd4 : 4'd8;
-        chunk_pad   <= chunk_index != 4'd6;
+        chunk_index <= chunk_index + 3'd1;
+        chunk_final <= chunk_index + 3'd1 == PAD_LAST_INDEX;
+        chunk_count <= (chunk_index + 3'd1 == PAD_LAST_INDEX) ? PAD_LAST_COUNT : FULL_COUNT;
+        chunk_pad   <= chunk_index + 3'd1 != PAD_LAST_INDEX;
       end
 
       if (take) begin
         chunk_valid <= 1'b1;
         chunk_data <= beat_data;
         chunk_index <= index_now;
-        beat_index <= index_now[3] ? index_now : index_now + 4'd1;
+        beat_index <= (index_now == INDEX_PAST_PAD) ? index_now : index_now + 3'd1;
         in_frame <= !beat.last;
         if (!beat.last) begin
           chunk_final <= 1'b0;
-          chunk_count <= 4'd8;
+          chunk_count <= FULL_COUNT;
           chunk_pad   <= 1'b0;
-        end else if (index_now[3] || (index_now == 4'd7 && beat.count >= 4'd4)) begin
+        end else if (index_now == INDEX_PAST_PAD ||
+                     (index_now == PAD_LAST_INDEX && beat.count >= PAD_LAST_COUNT)) begin
           chunk_final <= 1'b1;
           chunk_count <= beat.count;
           chunk_pad   <= 1'b0;
-        end else if (index_now == 4'd7) begin
+        end else if (index_now == PAD_LAST_INDEX) begin
           chunk_final <= 1'b1;
-          chunk_count <= 4'd4;
+          chunk_count <= PAD_LAST_COUNT;
           chunk_pad   <= 1'b0;
         end else begin
           chunk_final <= 1'b0;
-          chunk_count <= 4'd8;
+          chunk_count <= FULL_COUNT;
           chunk_pad   <= 1'b1;
         end
       end
@@ -209,8 +229,11 @@ module dzh_pcs_tx_enc
 
   // queue
   always_ff @(posedge clk) begin
-    if (push) begin
-      queue[queue_wr] <= push_entry;
+    if (push_count != 2'd0) begin
+      queue[queue_wr] <= push_entry[0];
+    end
+    if (push_count == 2'd2) begin
+      queue[queue_wr+QW'(1)] <= push_entry[1];
     end
   end
 
@@ -220,21 +243,15 @@ module dzh_pcs_tx_enc
       queue_wr <= '0;
       queue_count <= '0;
     end else begin
-      if (push) begin
-        queue_wr <= queue_wr + QW'(1'b1);
-      end
-      if (head_pop) begin
-        queue_rd <= queue_rd + QW'(1'b1);
-      end
-      queue_count <= queue_count + (QW + 1)'(push) - (QW + 1)'(head_pop);
+      queue_wr <= queue_wr + QW'(push_count);
+      queue_rd <= queue_rd + QW'(pop_count);
+      queue_count <= queue_count + (QW + 1)'(push_count) - (QW + 1)'(pop_count);
     end
   end
 
-  assign head_valid = queue_count != '0;
-  assign head_block = queue[queue_rd].block;
-  assign head_start = queue[queue_rd].start;
-  assign head_last_fcs = queue[queue_rd].last_fcs;
-  assign head_end = queue[queue_rd].ends;
-  assign head_term_bytes = queue[queue_rd].term_bytes;
+  assign head_valid[0] = queue_count != '0;
+  assign head_valid[1] = queue_count > (QW + 1)'(1);
+  assign head[0] = queue[queue_rd];
+  assign head[1] = queue[queue_rd+QW'(1)];
 
 endmodule

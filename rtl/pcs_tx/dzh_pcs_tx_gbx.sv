@@ -1,145 +1,223 @@
-module dzh_pcs_tx_gbx (
-    input  logic        clk,
-    input  logic        rst,
-    input  logic        head_valid,
-    input  logic [65:0] head_block,
-    input  logic        head_start,
-    input  logic        head_last_fcs,
-    input  logic        head_end,
-    input  logic [ 2:0] head_term_bytes,
-    output logic        head_pop,
-    input  logic        abort_req,
-    input  logic        local_fault,
-    output logic        fcs_waiting,
-    output logic [31:0] word,
-    output logic        start_commit,
-    output logic        end_commit,
-    output logic        end_aborted,
-    output logic        underrun
+module dzh_pcs_tx_gbx
+  import dzh_pkg::*;
+  import dzh_pcs_tx_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst,
+    input  logic                             rate_25g,
+    input  dzh_pcs_tx_entry_t [         1:0] head,
+    input  logic              [         1:0] head_valid,
+    output logic              [         1:0] pop_count,
+    input  logic                             abort_req,
+    input  logic                             local_fault,
+    output logic                             fcs_waiting,
+    output logic              [SERDES_W-1:0] word,
+    output logic                             start_commit,
+    output logic                             end_commit,
+    output logic                             end_aborted,
+    output logic              [         1:0] underrun
 );
 
-  localparam int WORD_W = 32;
-  localparam int BLOCK_W = 66;
+  localparam int NARROW_W = 32;
+  localparam int WIDE_W = 80;
   localparam int HOLD_W = BLOCK_W;
-  localparam int EXT_W = HOLD_W + WORD_W;
-  localparam logic [31:0] RESET_PATTERN = 32'h00FF_00FF;
-  localparam logic [1:0] SYNC_CTRL = 2'b01;
+  localparam int LOAD_W = 2 * BLOCK_W;
+  localparam int EXT_W = WIDE_W + BLOCK_W;
+  localparam logic [7:0] NARROW_BITS = 8'(NARROW_W);
+  localparam logic [7:0] WIDE_BITS = 8'(WIDE_W);
+  localparam logic [6:0] TWO_LOAD_BITS = 7'(WIDE_W - BLOCK_W);
+  localparam logic [7:0] BLOCK_BITS = 8'(BLOCK_W);
+  localparam logic [7:0] LOAD_BITS = 8'(LOAD_W);
+  localparam logic [95:0] RESET_PATTERN = {3{32'h00FF_00FF}};
   localparam logic [65:0] IDLE_BLOCK = {56'h0, 8'h1E, SYNC_CTRL};
   localparam logic [65:0] ERROR_BLOCK = {{8{7'h1E}}, 8'h1E, SYNC_CTRL};
   localparam logic [65:0] FAULT_BLOCK = {24'h02_0000, 4'h0, 4'h0, 24'h02_0000, 8'h55, SYNC_CTRL};
 
-  logic [HOLD_W-1:0] hold;
-  logic [       6:0] hold_bits;
-  logic [      57:0] scrambler;
-  logic              in_frame;
-  logic [       1:0] gap_need;
-  logic [       1:0] deficit;
-  logic              abort_pending;
+  typedef struct packed {
+    logic       in_frame;
+    logic [1:0] gap_need;
+    logic [1:0] deficit;
+  } gap_state_t;
 
-  logic              load;
-  logic              take_head;
-  logic              abort_now;
-  logic [      65:0] block;
-  logic [      63:0] scrambled;
-  logic [ EXT_W-1:0] extended;
+  // deficit idle count, one loaded block at a time
+  function automatic gap_state_t advance(input gap_state_t state, input logic took,
+                                         input logic start, input logic ends,
+                                         input logic [2:0] term_bytes);
+    gap_state_t next = state;
+    logic [3:0] sum = {1'b0, term_bytes} + {2'b0, state.deficit};
+    if (took && start) begin
+      next.in_frame = 1'b1;
+    end else if (took && ends) begin
+      next.in_frame = 1'b0;
+      if (sum <= 4'd7) begin
+        next.gap_need = 2'd1;
+        next.deficit  = (sum >= 4'd4) ? 2'(sum - 4'd4) : 2'd0;
+      end else begin
+        next.gap_need = 2'd2;
+        next.deficit  = 2'd0;
+      end
+    end else if (!took && !state.in_frame) begin
+      if (state.gap_need != 2'd0) begin
+        next.gap_need = state.gap_need - 2'd1;
+      end else begin
+        next.deficit = 2'd0;
+      end
+    end
+    return next;
+  endfunction
 
-  // block selection
-  assign load = hold_bits < 7'd32;
-  assign take_head = load && head_valid && (!head_start || gap_need == 2'd0);
-  assign head_pop = take_head;
-  assign fcs_waiting = !rst && head_valid && head_last_fcs;
-  assign abort_now = head_last_fcs && (abort_pending || abort_req);
+  // 1 + x^39 + x^58
+  function automatic logic [63:0] scramble(input logic [63:0] payload, input logic [57:0] state);
+    logic [63:0] out;
+    for (int i = 0; i < 64; i++) begin
+      if (i < 39) begin
+        out[i] = payload[i] ^ state[i+19] ^ state[i];
+      end else if (i < 58) begin
+        out[i] = payload[i] ^ out[i-39] ^ state[i];
+      end else begin
+        out[i] = payload[i] ^ out[i-39] ^ out[i-58];
+      end
+    end
+    return out;
+  endfunction
+
+  logic              [HOLD_W-1:0] hold;
+  logic              [       6:0] hold_bits;
+  logic              [      57:0] scrambler;
+  gap_state_t                     state;
+  logic                           abort_pending;
+
+  logic                           load_one;
+  logic                           load_two;
+  logic                           abort_now;
+  logic              [      65:0] filler;
+
+  // first block
+  logic                           take_a;
+  logic              [      65:0] block_a;
+  gap_state_t                     state_a;
+  logic              [      63:0] scrambled_a;
+
+  // second block, 25g only
+  dzh_pcs_tx_entry_t              next_entry;
+  logic                           next_valid;
+  logic                           take_b;
+  logic              [      65:0] block_b;
+  gap_state_t                     state_b;
+  logic              [      63:0] scrambled_b;
+
+  assign load_one = {1'b0, hold_bits} < (rate_25g ? WIDE_BITS : NARROW_BITS);
+  assign load_two = rate_25g && hold_bits < TWO_LOAD_BITS;
+  assign abort_now = abort_pending || abort_req;
+  assign filler = local_fault ? FAULT_BLOCK : IDLE_BLOCK;
+  assign fcs_waiting = !rst && ((head_valid[0] && head[0].last_fcs) ||
+                                (head_valid[1] && head[1].last_fcs));
+
+  // a start block alone in a two-load cycle goes second, because its first data block is one
+  // cycle behind it
+  assign take_a = load_one && head_valid[0] &&
+      (!head[0].start || (state.gap_need == 2'd0 && (!load_two || head_valid[1])));
 
   always_comb begin
-    if (take_head) begin
-      block = abort_now ? ERROR_BLOCK : head_block;
-    end else if (in_frame) begin
-      block = ERROR_BLOCK;
-    end else if (local_fault) begin
-      block = FAULT_BLOCK;
+    if (take_a) begin
+      block_a = (head[0].last_fcs && abort_now) ? ERROR_BLOCK : head[0].block;
+    end else if (state.in_frame) begin
+      block_a = ERROR_BLOCK;
     end else begin
-      block = IDLE_BLOCK;
+      block_a = filler;
     end
   end
 
-  // scrambler, 1 + x^39 + x^58
+  assign state_a = advance(state, take_a, head[0].start, head[0].ends, head[0].term_bytes);
+  assign next_entry = take_a ? head[1] : head[0];
+  assign next_valid = take_a ? head_valid[1] : head_valid[0];
+  assign take_b = load_two && next_valid && (!next_entry.start || state_a.gap_need == 2'd0);
+
   always_comb begin
-    for (int i = 0; i < 64; i++) begin
-      if (i < 39) begin
-        scrambled[i] = block[i+2] ^ scrambler[i+19] ^ scrambler[i];
-      end else if (i < 58) begin
-        scrambled[i] = block[i+2] ^ scrambled[i-39] ^ scrambler[i];
-      end else begin
-        scrambled[i] = block[i+2] ^ scrambled[i-39] ^ scrambled[i-58];
-      end
+    if (take_b) begin
+      block_b = (next_entry.last_fcs && abort_now) ? ERROR_BLOCK : next_entry.block;
+    end else if (state_a.in_frame) begin
+      block_b = ERROR_BLOCK;
+    end else begin
+      block_b = filler;
+    end
+  end
+
+  assign state_b = advance(
+      state_a, take_b, next_entry.start, next_entry.ends, next_entry.term_bytes
+  );
+  assign pop_count = 2'(take_a) + 2'(take_b);
+
+  // scrambler
+  assign scrambled_a = scramble(block_a[65:2], scrambler);
+  assign scrambled_b = scramble(block_b[65:2], scrambled_a[63:6]);
+
+  always_ff @(posedge clk) begin
+    if (load_two) begin
+      scrambler <= scrambled_b[63:6];
+    end else if (load_one) begin
+      scrambler <= scrambled_a[63:6];
     end
   end
 
   // bit buffer
-  always_comb begin
-    extended = EXT_W'(hold);
-    if (load) begin
-      extended = extended | (EXT_W'({scrambled, block[1:0]}) << hold_bits);
-    end
-  end
+  logic [LOAD_W-1:0] loaded;
+  logic [ EXT_W-1:0] extended;
+  logic [       7:0] loaded_bits;
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      scrambler <= scrambled[63:6];
+  always_comb begin
+    loaded = '0;
+    loaded_bits = '0;
+    if (load_one) begin
+      loaded[BLOCK_W-1:0] = {scrambled_a, block_a[1:0]};
+      loaded_bits = BLOCK_BITS;
     end
+    if (load_two) begin
+      loaded[LOAD_W-1:BLOCK_W] = {scrambled_b, block_b[1:0]};
+      loaded_bits = LOAD_BITS;
+    end
+    extended = EXT_W'(hold) | (EXT_W'(loaded) << hold_bits);
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       hold <= '0;
       hold_bits <= '0;
-      word <= RESET_PATTERN;
-      in_frame <= 1'b0;
-      gap_need <= '0;
-      deficit <= '0;
+      word <= RESET_PATTERN[SERDES_W-1:0];
+      state <= '0;
       abort_pending <= 1'b0;
       start_commit <= 1'b0;
       end_commit <= 1'b0;
       end_aborted <= 1'b0;
-      underrun <= 1'b0;
+      underrun <= '0;
     end else begin
-      word <= extended[WORD_W-1:0];
-      hold <= extended[EXT_W-1:WORD_W];
-      hold_bits <= hold_bits + (load ? 7'd66 : 7'd0) - 7'd32;
+      if (rate_25g) begin
+        word <= SERDES_W'(extended[WIDE_W-1:0]);
+        hold <= HOLD_W'(extended >> WIDE_W);
+        hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - WIDE_BITS);
+      end else begin
+        word <= SERDES_W'(extended[NARROW_W-1:0]);
+        hold <= HOLD_W'(extended >> NARROW_W);
+        hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - NARROW_BITS);
+      end
 
-      start_commit <= take_head && head_start;
-      end_commit <= take_head && head_last_fcs;
-      end_aborted <= take_head && abort_now;
-      underrun <= load && !take_head && in_frame;
+      start_commit <= (take_a && head[0].start) || (take_b && next_entry.start);
+      end_commit <= (take_a && head[0].last_fcs) || (take_b && next_entry.last_fcs);
+      end_aborted <= abort_now && ((take_a && head[0].last_fcs) || (take_b && next_entry.last_fcs));
+      underrun <= 2'(load_one && !take_a && state.in_frame) +
+          2'(load_two && !take_b && state_a.in_frame);
 
       if (fcs_waiting && abort_req) begin
         abort_pending <= 1'b1;
       end
-      if (take_head && head_last_fcs) begin
+      if ((take_a && head[0].last_fcs) || (take_b && next_entry.last_fcs)) begin
         abort_pending <= 1'b0;
       end
 
-      if (take_head && head_start) begin
-        in_frame <= 1'b1;
-      end
-
-      // deficit idle count
-      if (take_head && head_end) begin
-        in_frame <= 1'b0;
-        if ({1'b0, head_term_bytes} + {2'b0, deficit} <= 4'd7) begin
-          gap_need <= 2'd1;
-          deficit <= ({1'b0, head_term_bytes} + {2'b0, deficit} >= 4'd4) ?
-              2'(head_term_bytes + 3'(deficit) - 3'd4) : 2'd0;
-        end else begin
-          gap_need <= 2'd2;
-          deficit  <= 2'd0;
-        end
-      end else if (load && !take_head && !in_frame) begin
-        if (gap_need != 2'd0) begin
-          gap_need <= gap_need - 2'd1;
-        end else begin
-          deficit <= 2'd0;
-        end
+      if (load_two) begin
+        state <= state_b;
+      end else if (load_one) begin
+        state <= state_a;
       end
     end
   end

@@ -10,6 +10,19 @@ module bind_pcs_tx;
       .end_commit  (end_commit),
       .end_aborted (end_aborted),
       .underrun    (underrun),
-      .word        (word)
+      .word        (tx_word)
+  );
+
+  bind dzh_pcs_tx_gbx dzh_pcs_tx_gbx_chk u_chk (
+      .clk       (clk),
+      .rst       (rst),
+      .rate_25g  (rate_25g),
+      .hold_bits (hold_bits),
+      .load_one  (load_one),
+      .load_two  (load_two),
+      .head_valid(head_valid),
+      .pop_count (pop_count),
+      .block_a   (block_a),
+      .block_b   (block_b)
   );
 endmodule

@@ -3,9 +3,12 @@ rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_tx_if.sv
 rtl/if/dzh_csr_if.sv
 rtl/mac_rx/dzh_crc32_xor.sv
+rtl/pcs_tx/dzh_pcs_tx_pkg.sv
 rtl/pcs_tx/dzh_pcs_tx_enc.sv
 rtl/pcs_tx/dzh_pcs_tx_gbx.sv
 rtl/pcs_tx/dzh_pcs_tx.sv
 rtl/pcs_tx/dzh_pcs_tx_chk.sv
+rtl/pcs_tx/dzh_pcs_tx_gbx_chk.sv
+dv/lib/dzh_crc_model_pkg.sv
 dv/units/pcs_tx/bind_pcs_tx.sv
 dv/units/pcs_tx/tb_pcs_tx.sv

@@ -65,9 +65,10 @@ Latency
 
 An immediate order that arrives on risk.order in cycle T, on a port with no frame in progress,
 no older released order for the port and an empty session queue, starts in cycle T. Its first
-beat is on tx.beat in cycle T + 1 with valid and first set. From then on a beat is ready in
-every cycle, so the beat register is refilled in the cycle it is taken and the frame never has a
-gap.
+beat is on tx.beat in cycle T + 1 with valid and first set. From then on a beat of 16 bytes is
+ready in every cycle, so the beat register is refilled in the cycle it is taken and the frame
+never has a gap at either rate. Template rows are read one per cycle and host frame buffers
+give 16 bytes per cycle, which is more than the 9.7 bytes per cycle that 25G takes on average.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +245,8 @@ offset field of the template.
 
 A field offset has the enable in bit 7 and the byte offset of the field's first byte in bits
 6:0. A disabled field leaves the template bytes unchanged. Enabled fields must lie within bytes
-8 to LENGTH - 1 and must not overlap. Both checksum fields must be enabled and placed in their
+16 to LENGTH - 1 and must not overlap, because the first beat is sent from the template as it
+is. Both checksum fields must be enabled and placed in their
 headers for the checksums to be valid. Other bits of the entry are ignored and read as zero.
 
 Reads of TBL_TEMPLATE and TBL_TEMPLATE_FMT return the shadow copy.

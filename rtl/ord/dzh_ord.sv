@@ -38,9 +38,11 @@ module dzh_ord
   logic           [   NUM_SESSIONS-1:0]                   tmpl_valid;
   logic           [   NUM_SESSIONS-1:0]                   tmpl_active;
   tmpl_fmt_t      [   NUM_SESSIONS-1:0]                   tmpl_fmt;
-  logic           [   NUM_SESSIONS-1:0][            63:0] tmpl_beat0;
+  logic           [   NUM_SESSIONS-1:0][      BEAT_W-1:0] tmpl_beat0;
   logic           [   NUM_SESSIONS-1:0][            15:0] tmpl_ip_sum;
   logic           [   NUM_SESSIONS-1:0][            15:0] tmpl_tcp_sum;
+  logic           [   NUM_SESSIONS-1:0][            15:0] tmpl_ip_csum;
+  logic           [   NUM_SESSIONS-1:0][            19:0] tmpl_tcp_part;
   logic           [   NUM_SESSIONS-1:0][            15:0] tmpl_bytes;
   logic           [   NUM_SESSIONS-1:0]                   commit_pending;
   logic           [NUM_ORDER_PORTS-1:0]                   tmpl_read_en;
@@ -142,6 +144,22 @@ module dzh_ord
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_snd_nxt
     assign snd_nxt_all[s] = sess_tcp[s].snd_nxt;
     assign order_next[s]  = sess_tcp[s].snd_nxt + 32'(tmpl_bytes[s]);
+  end
+
+  // checksum parts of the next order frame of each session, from flops only
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_csum
+    field_map_t map;
+    assign map = tmpl_fmt[s].map;
+    assign tmpl_ip_csum[s] = ~fold(
+        24'(tmpl_ip_sum[s]) + 24'(field_sum(map[F_IPID], 2, 32'(ipid[s])))
+    );
+    assign tmpl_tcp_part[s] = 20'(tmpl_tcp_sum[s]) + 20'(field_sum(
+        map[F_SEQ], 4, snd_nxt_all[s]
+    )) + 20'(field_sum(
+        map[F_ACK], 4, ack[s]
+    )) + 20'(field_sum(
+        map[F_WINDOW], 2, 32'(window[s])
+    ));
   end
 
   dzh_ord_tmpl u_tmpl (
@@ -406,8 +424,8 @@ module dzh_ord
         .tmpl_active     (tmpl_active),
         .tmpl_fmt        (tmpl_fmt),
         .tmpl_beat0      (tmpl_beat0),
-        .tmpl_ip_sum     (tmpl_ip_sum),
-        .tmpl_tcp_sum    (tmpl_tcp_sum),
+        .tmpl_ip_csum    (tmpl_ip_csum),
+        .tmpl_tcp_part   (tmpl_tcp_part),
         .tmpl_bytes      (tmpl_bytes),
         .tmpl_read_en    (tmpl_read_en_p),
         .tmpl_read_addr  (tmpl_read_addr_p),

@@ -53,11 +53,11 @@ module dzh_ord_chk
 
   count_full :
   assert property (@(posedge clk) disable iff (rst)
-    tx_beat.valid && !tx_beat.last |-> tx_beat.count == 4'd8);
+    tx_beat.valid && !tx_beat.last |-> tx_beat.count == COUNT_W'(TX_LANES));
 
   count_range :
   assert property (@(posedge clk) disable iff (rst)
-    tx_beat.valid |-> tx_beat.count != 4'd0 && tx_beat.count <= 4'd8);
+    tx_beat.valid |-> tx_beat.count != '0 && tx_beat.count <= COUNT_W'(TX_LANES));
 
   // a frame, and with it an allocation, waits for the previous end_commit
   start_after_end :

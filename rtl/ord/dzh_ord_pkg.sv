@@ -7,8 +7,13 @@ package dzh_ord_pkg;
   localparam int SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
   localparam int TMPL_AW = SESSION_AW + 3;
   localparam int HOST_BYTES = 256;
+  localparam int WORD_BYTES = 8;
+  localparam int HOST_WORDS = HOST_BYTES / WORD_BYTES;
   localparam int HOST_BEATS = HOST_BYTES / TX_LANES;
-  localparam int BEAT_IDX_W = 5;
+  localparam int BEAT_W = TX_LANES * 8;
+  localparam int LANE_IDX_W = $clog2(TX_LANES);
+  localparam int BEAT_IDX_W = 8 - LANE_IDX_W;
+  localparam int WORD_IDX_W = 8 - $clog2(WORD_BYTES);
   localparam int QUEUE_DEPTH = 4;
   localparam int HISTORY = 64;
   localparam int LOG_HOLD = 8;
@@ -139,7 +144,7 @@ package dzh_ord_pkg;
     logic [7:0] merged;
     logic any;
     for (int lane = 0; lane < TX_LANES; lane++) begin
-      byte_pos = {beat, 3'(lane)};
+      byte_pos = {beat, LANE_IDX_W'(lane)};
       merged = '0;
       any = 1'b0;
       for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -164,7 +169,7 @@ package dzh_ord_pkg;
     return any;
   endfunction
 
-  // byte sums of one beat for both checksums, split by even (high) and odd (low)
+  // byte sums of one 8-byte word for both checksums, split by even (high) and odd (low)
   // position, with the pseudo-header addresses counted for TCP as well
   typedef struct packed {
     logic [10:0] ip_hi;
@@ -173,8 +178,8 @@ package dzh_ord_pkg;
     logic [10:0] tcp_lo;
   } beat_sums_t;
 
-  function automatic beat_sums_t beat_sums(
-      logic [TX_LANES-1:0][7:0] data, logic [TX_LANES-1:0] keep, logic [BEAT_IDX_W-1:0] beat,
+  function automatic beat_sums_t word_sums(
+      logic [WORD_BYTES-1:0][7:0] data, logic [WORD_BYTES-1:0] keep, logic [WORD_IDX_W-1:0] word,
       field_map_t map, logic [7:0] ip_ofs, logic [7:0] tcp_ofs, logic [8:0] length);
     beat_sums_t sums;
     logic [8:0] byte_pos;
@@ -183,8 +188,8 @@ package dzh_ord_pkg;
     logic in_tcp;
     logic in_pseudo;
     sums = '0;
-    for (int lane = 0; lane < TX_LANES; lane++) begin
-      byte_pos = {1'b0, beat, 3'(lane)};
+    for (int lane = 0; lane < WORD_BYTES; lane++) begin
+      byte_pos = {1'b0, word, 3'(lane)};
       value = (keep[lane] && !byte_patched(map, byte_pos[7:0])) ? data[lane] : 8'h00;
       in_ip = (byte_pos >= {1'b0, ip_ofs}) && (byte_pos < {1'b0, tcp_ofs});
       in_tcp = (byte_pos >= {1'b0, tcp_ofs}) && (byte_pos < length);
@@ -198,6 +203,24 @@ package dzh_ord_pkg;
       end
     end
     return sums;
+  endfunction
+
+  // a field's bytes as a sum of 16-bit words, each byte in the half its frame position gives
+  function automatic logic [17:0] field_sum(field_pos_t pos, int width, logic [31:0] value);
+    logic [9:0] hi;
+    logic [9:0] lo;
+    hi = '0;
+    lo = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (pos.en && k < width) begin
+        if (pos.ofs[0] ^ 1'(width - 1 - k)) begin
+          lo += 10'(value[8*k+:8]);
+        end else begin
+          hi += 10'(value[8*k+:8]);
+        end
+      end
+    end
+    return {hi, 8'h00} + 18'(lo);
   endfunction
 
   // ones' complement fold of a sum of 16-bit words

@@ -54,15 +54,15 @@ module dzh_ord_port
     output dzh_tx_start_t                          tx_start,
 
     // templates
-    input  logic      [NUM_SESSIONS-1:0]       tmpl_active,
-    input  tmpl_fmt_t [NUM_SESSIONS-1:0]       tmpl_fmt,
-    input  logic      [NUM_SESSIONS-1:0][63:0] tmpl_beat0,
-    input  logic      [NUM_SESSIONS-1:0][15:0] tmpl_ip_sum,
-    input  logic      [NUM_SESSIONS-1:0][15:0] tmpl_tcp_sum,
-    input  logic      [NUM_SESSIONS-1:0][15:0] tmpl_bytes,
-    output logic                               tmpl_read_en,
-    output logic      [     TMPL_AW-1:0]       tmpl_read_addr,
-    input  logic      [       ROW_W-1:0]       tmpl_read_data,
+    input  logic      [NUM_SESSIONS-1:0]             tmpl_active,
+    input  tmpl_fmt_t [NUM_SESSIONS-1:0]             tmpl_fmt,
+    input  logic      [NUM_SESSIONS-1:0][BEAT_W-1:0] tmpl_beat0,
+    input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_ip_csum,
+    input  logic      [NUM_SESSIONS-1:0][      19:0] tmpl_tcp_part,
+    input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_bytes,
+    output logic                                     tmpl_read_en,
+    output logic      [     TMPL_AW-1:0]             tmpl_read_addr,
+    input  logic      [       ROW_W-1:0]             tmpl_read_data,
 
     // trigger verdicts
     input logic                  verdict_seen[NUM_FEED_PORTS],
@@ -93,32 +93,32 @@ module dzh_ord_port
   } frame_kind_e;
 
   // frame in progress
-  logic                        in_progress;
-  frame_kind_e                 cur_kind;
-  logic        [SESSION_W-1:0] cur_session;
-  logic        [         15:0] cur_bytes;
-  field_map_t                  cur_map;
-  field_val_t                  cur_value;
-  logic        [         15:0] cur_ip_sum;
-  logic        [         15:0] cur_tcp_sum;
-  logic                        cur_host_buf;
-  logic        [          4:0] last_index;
-  logic        [          3:0] last_count;
+  logic                         in_progress;
+  frame_kind_e                  cur_kind;
+  logic        [ SESSION_W-1:0] cur_session;
+  logic        [          15:0] cur_bytes;
+  field_map_t                   cur_map;
+  field_val_t                   cur_value;
+  logic        [          15:0] cur_ip_csum;
+  logic        [          19:0] cur_tcp_part;
+  logic                         cur_host_buf;
+  logic        [BEAT_IDX_W-1:0] last_index;
+  logic        [   COUNT_W-1:0] last_count;
 
   // start choice
-  logic                        can_start;
-  logic                        hold_room;
-  logic                        start_head;
-  logic                        start_lane;
-  logic                        start_host;
-  logic                        start_order;
-  logic                        drop_head;
-  logic        [SESSION_W-1:0] head_session;
-  logic        [SESSION_W-1:0] drop_session;
-  logic        [   LANE_W-1:0] lane;
-  ord_entry_t                  start_entry;
-  logic        [SESSION_W-1:0] start_session;
-  logic        [     HOLD_W:0] hold_count;
+  logic                         can_start;
+  logic                         hold_room;
+  logic                         start_head;
+  logic                         start_lane;
+  logic                         start_host;
+  logic                         start_order;
+  logic                         drop_head;
+  logic        [ SESSION_W-1:0] head_session;
+  logic        [ SESSION_W-1:0] drop_session;
+  logic        [    LANE_W-1:0] lane;
+  ord_entry_t                   start_entry;
+  logic        [ SESSION_W-1:0] start_session;
+  logic        [      HOLD_W:0] hold_count;
 
   assign can_start = !in_progress;
   assign hold_room = 32'(hold_count) < LOG_HOLD;
@@ -231,7 +231,10 @@ module dzh_ord_port
     end
   end
 
-  logic started_any;
+  logic        started_any;
+  logic [15:0] host_ip_csum;
+  logic [19:0] host_tcp_part;
+
   assign started_any = start_order || start_host;
 
   always_ff @(posedge clk) begin
@@ -253,11 +256,11 @@ module dzh_ord_port
       cur_bytes <= start_order ? tmpl_bytes[start_session] : host_desc.bytes;
       cur_map <= start_map;
       cur_value <= start_value;
-      cur_ip_sum <= start_order ? tmpl_ip_sum[start_session] : host_desc.ip_sum;
-      cur_tcp_sum <= start_order ? tmpl_tcp_sum[start_session] : host_desc.tcp_sum;
+      cur_ip_csum <= start_order ? tmpl_ip_csum[start_session] : host_ip_csum;
+      cur_tcp_part <= start_order ? tmpl_tcp_part[start_session] : host_tcp_part;
       cur_host_buf <= host_buf;
-      last_index <= 5'((start_length - 9'd1) >> 3);
-      last_count <= 4'(3'(start_length - 9'd1)) + 4'd1;
+      last_index <= BEAT_IDX_W'((start_length - 9'd1) >> LANE_IDX_W);
+      last_count <= COUNT_W'(LANE_IDX_W'(start_length - 9'd1)) + COUNT_W'(1);
     end
   end
 
@@ -287,103 +290,78 @@ module dzh_ord_port
     tx_start.bytes = alloc_bytes;
   end
 
-  // checksums, finished from the patched fields before their beats
-  logic [          16:0]      ip_partial;
-  logic [          15:0]      ip_csum;
-  logic [NUM_FIELDS-1:0][8:0] field_hi;
-  logic [NUM_FIELDS-1:0][8:0] field_lo;
-  logic [          12:0]      tcp_hi;
-  logic [          12:0]      tcp_lo;
-  logic [          23:0]      tcp_total;
-  logic [          15:0]      tcp_csum;
-  logic [NUM_FIELDS-1:0][8:0] hi_bytes;
-  logic [NUM_FIELDS-1:0][8:0] lo_bytes;
-  logic [          12:0]      hi_total;
-  logic [          12:0]      lo_total;
+  // checksums
+  // The IPv4 checksum and the session part of the TCP sum are formed from flops in the start
+  // cycle, because the IPv4 checksum goes out in the second beat. The order fields are added
+  // in the next cycle and the TCP checksum is folded in the one after, ahead of the fourth beat.
+  field_map_t host_fields;
+  logic [23:0] tcp_total;
+  logic [15:0] tcp_csum;
 
-  function automatic logic is_tcp_field(int f);
-    return f == F_SEQ || f == F_ACK || f == F_WINDOW || f == F_PRICE || f == F_QTY ||
-        f == F_SIDE || f == F_KEY || f == F_TOKEN;
-  endfunction
-
-  always_comb begin
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      hi_bytes[f] = '0;
-      lo_bytes[f] = '0;
-      if (is_tcp_field(f) && cur_map[f].en) begin
-        for (int k = 0; k < 4; k++) begin
-          if (k < field_width(f)) begin
-            if (cur_map[f].ofs[0] ^ 1'(field_width(f) - 1 - k)) begin
-              lo_bytes[f] += 9'(cur_value[f][8*k+:8]);
-            end else begin
-              hi_bytes[f] += 9'(cur_value[f][8*k+:8]);
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // the ipid bytes swap places when the field starts at an odd offset
-  logic [15:0] ipid_word;
-  assign ipid_word = !cur_map[F_IPID].en ? 16'h0 :
-      cur_map[F_IPID].ofs[0] ? {cur_value[F_IPID][7:0], cur_value[F_IPID][15:8]} :
-      cur_value[F_IPID][15:0];
-
-  always_comb begin
-    hi_total = '0;
-    lo_total = '0;
-    for (int f = 0; f < NUM_FIELDS; f++) begin
-      hi_total += 13'(field_hi[f]);
-      lo_total += 13'(field_lo[f]);
-    end
-  end
+  assign host_fields = host_map(host_desc.ip_ofs, host_desc.tcp_ofs);
+  assign host_ip_csum = ~fold(
+      24'(host_desc.ip_sum) + 24'(field_sum(host_fields[F_IPID], 2, 32'(ipid[host_desc.session])))
+  );
+  assign host_tcp_part = 20'(host_desc.tcp_sum) + 20'(field_sum(
+      host_fields[F_SEQ], 4, snd_nxt[host_desc.session]
+  )) + 20'(field_sum(
+      host_fields[F_ACK], 4, ack[host_desc.session]
+  )) + 20'(field_sum(
+      host_fields[F_WINDOW], 2, 32'(window[host_desc.session])
+  ));
 
   always_ff @(posedge clk) begin
-    ip_partial <= 17'(cur_ip_sum) + 17'(ipid_word);
-    ip_csum <= ~fold(24'(ip_partial));
-
-    field_hi <= hi_bytes;
-    field_lo <= lo_bytes;
-    tcp_hi <= hi_total;
-    tcp_lo <= lo_total;
-    tcp_total <= {3'b000, tcp_hi, 8'h00} + 24'(tcp_lo) + 24'(cur_tcp_sum);
+    tcp_total <= 24'(cur_tcp_part) + 24'(field_sum(
+        cur_map[F_PRICE], 4, cur_value[F_PRICE]
+    )) + 24'(field_sum(
+        cur_map[F_QTY], 4, cur_value[F_QTY]
+    )) + 24'(field_sum(
+        cur_map[F_SIDE], 1, cur_value[F_SIDE]
+    )) + 24'(field_sum(
+        cur_map[F_KEY], 4, cur_value[F_KEY]
+    )) + 24'(field_sum(
+        cur_map[F_TOKEN], 4, cur_value[F_TOKEN]
+    ));
     tcp_csum <= ~fold(tcp_total);
   end
 
   // beats
-  logic                           emitting;
-  logic       [         4:0]      next_index;
-  logic                           load;
-  logic       [TX_LANES-1:0][7:0] raw;
-  logic       [TX_LANES-1:0][7:0] patched;
-  field_val_t                     beat_value;
-  logic       [        63:0]      buf_read_data;
-  logic       [         5:0]      buf_read_addr;
-  logic                           from_host;
+  logic                             emitting;
+  logic       [BEAT_IDX_W-1:0]      next_index;
+  logic                             load;
+  logic       [  TX_LANES-1:0][7:0] raw;
+  logic       [  TX_LANES-1:0][7:0] patched;
+  field_val_t                       beat_value;
+  logic       [    BEAT_W-1:0]      buf_read_data;
+  logic       [  BEAT_IDX_W:0]      buf_read_addr;
+  logic                             from_host;
 
   assign load = emitting && (!tx_beat.valid || tx_ready);
 
   always_comb begin
     beat_value = cur_value;
-    beat_value[F_IP_CSUM] = 32'(ip_csum);
+    beat_value[F_IP_CSUM] = 32'(cur_ip_csum);
     beat_value[F_TCP_CSUM] = 32'(tcp_csum);
   end
 
-  dzh_ram_1r1w #(
-      .DEPTH(2 * HOST_BEATS),
-      .WIDTH(64)
-  ) u_host_buf (
-      .clk  (clk),
-      .we   (buf_write_en),
-      .waddr(buf_write_addr),
-      .wdata(buf_write_data),
-      .re   (1'b1),
-      .raddr(buf_read_addr),
-      .rdata(buf_read_data)
-  );
+  // host buffers, even and odd 8-byte words in separate banks so a beat reads both
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    dzh_ram_1r1w #(
+        .DEPTH(2 * HOST_BEATS),
+        .WIDTH(64)
+    ) u_host_buf (
+        .clk  (clk),
+        .we   (buf_write_en && buf_write_addr[0] == 1'(bank)),
+        .waddr(buf_write_addr[5:1]),
+        .wdata(buf_write_data),
+        .re   (1'b1),
+        .raddr(buf_read_addr),
+        .rdata(buf_read_data[64*bank+:64])
+    );
+  end
 
-  assign buf_read_addr = start_host ? {host_buf, 5'd0} : {cur_host_buf, next_index + 5'(load)};
+  assign buf_read_addr = start_host ? {host_buf, BEAT_IDX_W'(0)} :
+      {cur_host_buf, next_index + BEAT_IDX_W'(load)};
 
   // template rows
   logic [ROW_W-1:0] row_data;
@@ -441,8 +419,8 @@ module dzh_ord_port
       end
     end
 
-    assign row_data = (row_read_valid && row_read_row == next_index[3:2]) ? tmpl_read_data :
-        rows[next_index[3:2]];
+    assign row_data = (row_read_valid && row_read_row == next_index[2:1]) ? tmpl_read_data :
+        rows[next_index[2:1]];
   end else begin : g_no_rows
     assign tmpl_read_en = 1'b0;
     assign tmpl_read_addr = '0;
@@ -453,7 +431,7 @@ module dzh_ord_port
     assign unused = ^{lane_bypass, head_release, head_drop, tmpl_active, tmpl_read_data};
   end
 
-  assign raw = from_host ? buf_read_data : row_data[64*next_index[1:0]+:64];
+  assign raw = from_host ? buf_read_data : row_data[BEAT_W*next_index[0]+:BEAT_W];
   assign patched = patch_beat(raw, next_index, cur_map, beat_value);
 
   always_ff @(posedge clk) begin
@@ -463,7 +441,7 @@ module dzh_ord_port
     end else begin
       if (start_order) begin
         tx_beat.valid <= 1'b1;
-        emitting <= start_fmt.length > 8'd8;
+        emitting <= start_fmt.length > 8'(TX_LANES);
       end else if (start_host) begin
         emitting <= 1'b1;
       end else if (load) begin
@@ -480,20 +458,21 @@ module dzh_ord_port
   always_ff @(posedge clk) begin
     if (start_order) begin
       tx_beat.first <= 1'b1;
-      tx_beat.last <= start_fmt.length <= 8'd8;
-      tx_beat.count <= (start_fmt.length <= 8'd8) ? start_fmt.length[3:0] : 4'd8;
+      tx_beat.last <= start_fmt.length <= 8'(TX_LANES);
+      tx_beat.count <= (start_fmt.length <= 8'(TX_LANES)) ? COUNT_W'(start_fmt.length) :
+          COUNT_W'(TX_LANES);
       tx_beat.data <= tmpl_beat0[start_session];
-      next_index <= 5'd1;
+      next_index <= BEAT_IDX_W'(1);
       from_host <= 1'b0;
     end else if (start_host) begin
-      next_index <= 5'd0;
+      next_index <= '0;
       from_host  <= 1'b1;
     end else if (load) begin
       tx_beat.first <= next_index == '0;
       tx_beat.last <= next_index == last_index;
-      tx_beat.count <= (next_index == last_index) ? last_count : 4'd8;
+      tx_beat.count <= (next_index == last_index) ? last_count : COUNT_W'(TX_LANES);
       tx_beat.data <= patched;
-      next_index <= next_index + 5'd1;
+      next_index <= next_index + BEAT_IDX_W'(1);
     end
   end
 

@@ -19,21 +19,21 @@ module dzh_ord_tmpl
     output logic [NUM_ORDER_PORTS-1:0][  ROW_W-1:0] read_data,
 
     // active template of each session
-    output logic      [NUM_SESSIONS-1:0]       valid,
-    output logic      [NUM_SESSIONS-1:0]       active,
-    output tmpl_fmt_t [NUM_SESSIONS-1:0]       fmt,
-    output logic      [NUM_SESSIONS-1:0][63:0] beat0,
-    output logic      [NUM_SESSIONS-1:0][15:0] ip_sum,
-    output logic      [NUM_SESSIONS-1:0][15:0] tcp_sum,
-    output logic      [NUM_SESSIONS-1:0][15:0] bytes
+    output logic      [NUM_SESSIONS-1:0]             valid,
+    output logic      [NUM_SESSIONS-1:0]             active,
+    output tmpl_fmt_t [NUM_SESSIONS-1:0]             fmt,
+    output logic      [NUM_SESSIONS-1:0][BEAT_W-1:0] beat0,
+    output logic      [NUM_SESSIONS-1:0][      15:0] ip_sum,
+    output logic      [NUM_SESSIONS-1:0][      15:0] tcp_sum,
+    output logic      [NUM_SESSIONS-1:0][      15:0] bytes
 );
 
-  tmpl_fmt_t [NUM_SESSIONS-1:0][1:0]       fmt_store;
-  logic      [NUM_SESSIONS-1:0][1:0][63:0] beat0_store;
-  logic      [NUM_SESSIONS-1:0][1:0][15:0] ip_sum_store;
-  logic      [NUM_SESSIONS-1:0][1:0][15:0] tcp_sum_store;
-  logic      [NUM_SESSIONS-1:0][1:0][15:0] bytes_store;
-  logic      [NUM_SESSIONS-1:0]            commit_request;
+  tmpl_fmt_t [NUM_SESSIONS-1:0][1:0]             fmt_store;
+  logic      [NUM_SESSIONS-1:0][1:0][BEAT_W-1:0] beat0_store;
+  logic      [NUM_SESSIONS-1:0][1:0][      15:0] ip_sum_store;
+  logic      [NUM_SESSIONS-1:0][1:0][      15:0] tcp_sum_store;
+  logic      [NUM_SESSIONS-1:0][1:0][      15:0] bytes_store;
+  logic      [NUM_SESSIONS-1:0]                  commit_request;
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_out
     assign fmt[s] = fmt_store[s][active[s]];
@@ -115,13 +115,13 @@ module dzh_ord_tmpl
   logic       [          15:0]      tcp_hi;
   logic       [          15:0]      tcp_lo;
   logic       [           3:0]      data_offset;
-  logic       [          63:0]      eng_beat0;
+  logic       [    BEAT_W-1:0]      eng_beat0;
   logic       [          23:0]      ip_total;
   logic       [          23:0]      tcp_total;
   logic       [          15:0]      eng_bytes;
   beat_sums_t                       part_sums;
-  logic       [           4:0]      part_beat;
-  logic       [  TX_LANES-1:0][7:0] part_data;
+  logic       [WORD_IDX_W-1:0]      part_word;
+  logic       [WORD_BYTES-1:0][7:0] part_data;
 
   assign engine_busy = eng_state != ENG_IDLE;
 
@@ -285,9 +285,9 @@ module dzh_ord_tmpl
 
   // commit engine
   assign part_data = eng_data[64*eng_part+:64];
-  assign part_beat = {1'b0, eng_row, eng_part};
-  assign part_sums = beat_sums(
-      part_data, '1, part_beat, eng_fmt.map, eng_fmt.ip_ofs, eng_fmt.tcp_ofs, {1'b0, eng_fmt.length}
+  assign part_word = {1'b0, eng_row, eng_part};
+  assign part_sums = word_sums(
+      part_data, '1, part_word, eng_fmt.map, eng_fmt.ip_ofs, eng_fmt.tcp_ofs, {1'b0, eng_fmt.length}
   );
 
   always_ff @(posedge clk) begin
@@ -365,7 +365,7 @@ module dzh_ord_tmpl
       ENG_WAIT: begin
         eng_data <= ram_rdata[0];
         if (eng_row == '0) begin
-          eng_beat0 <= ram_rdata[0][63:0];
+          eng_beat0 <= ram_rdata[0][BEAT_W-1:0];
         end
       end
       ENG_SUM: begin
@@ -373,8 +373,8 @@ module dzh_ord_tmpl
         ip_lo  <= ip_lo + 16'(part_sums.ip_lo);
         tcp_hi <= tcp_hi + 16'(part_sums.tcp_hi);
         tcp_lo <= tcp_lo + 16'(part_sums.tcp_lo);
-        for (int lane = 0; lane < TX_LANES; lane++) begin
-          if ({part_beat, 3'(lane)} == eng_fmt.tcp_ofs + 8'd12) begin
+        for (int lane = 0; lane < WORD_BYTES; lane++) begin
+          if ({part_word, 3'(lane)} == eng_fmt.tcp_ofs + 8'd12) begin
             data_offset <= part_data[lane][7:4];
           end
         end

@@ -147,7 +147,7 @@ module dzh_ord_txi
       too_long <= 1'b0;
     end else if (take) begin
       beat_index <= beat_index + 6'd1;
-      if (beat_index >= 6'(HOST_BEATS)) begin
+      if (beat_index >= 6'(HOST_WORDS)) begin
         too_long <= 1'b1;
       end
     end
@@ -158,33 +158,33 @@ module dzh_ord_txi
     write_addr = {ctx.buffer, beat_index[4:0]};
     write_data = txi_beat.tdata;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      write_en[p] = take && in_state == IN_BODY && beat_index < 6'(HOST_BEATS) &&
+      write_en[p] = take && in_state == IN_BODY && beat_index < 6'(HOST_WORDS) &&
           ctx.port == PORT_W'(p);
     end
   end
 
   // register the beat, then add its bytes to the checksum sums
-  logic                           stage_valid;
-  logic                           stage_first;
-  logic                           stage_last;
-  logic       [TX_LANES-1:0][7:0] stage_data;
-  logic       [TX_LANES-1:0]      stage_keep;
-  logic       [         4:0]      stage_index;
-  logic                           stage_too_long;
-  logic       [         8:0]      stage_length;
-  frame_ctx_t                     stage_ctx;
-  logic                           header_only;
-  beat_sums_t                     sums;
-  logic       [        15:0]      ip_hi;
-  logic       [        15:0]      ip_lo;
-  logic       [        15:0]      tcp_hi;
-  logic       [        15:0]      tcp_lo;
-  logic       [         3:0]      data_offset;
+  logic                             stage_valid;
+  logic                             stage_first;
+  logic                             stage_last;
+  logic       [WORD_BYTES-1:0][7:0] stage_data;
+  logic       [WORD_BYTES-1:0]      stage_keep;
+  logic       [           4:0]      stage_index;
+  logic                             stage_too_long;
+  logic       [           8:0]      stage_length;
+  frame_ctx_t                       stage_ctx;
+  logic                             header_only;
+  beat_sums_t                       sums;
+  logic       [          15:0]      ip_hi;
+  logic       [          15:0]      ip_lo;
+  logic       [          15:0]      tcp_hi;
+  logic       [          15:0]      tcp_lo;
+  logic       [           3:0]      data_offset;
 
-  function automatic logic [3:0] ones(logic [TX_LANES-1:0] keep);
+  function automatic logic [3:0] ones(logic [WORD_BYTES-1:0] keep);
     logic [3:0] count;
     count = '0;
-    for (int lane = 0; lane < TX_LANES; lane++) begin
+    for (int lane = 0; lane < WORD_BYTES; lane++) begin
       count += 4'(keep[lane]);
     end
     return count;
@@ -206,7 +206,7 @@ module dzh_ord_txi
     stage_data <= txi_beat.tdata;
     stage_keep <= txi_beat.tkeep;
     stage_index <= beat_index[4:0];
-    stage_too_long <= too_long || beat_index >= 6'(HOST_BEATS);
+    stage_too_long <= too_long || beat_index >= 6'(HOST_WORDS);
     stage_length <= {beat_index[5:0], 3'b000} + 9'(ones(txi_beat.tkeep));
     stage_ctx <= ctx;
     if (take && in_state == IN_HEADER) begin
@@ -217,7 +217,7 @@ module dzh_ord_txi
     end
   end
 
-  assign sums = beat_sums(
+  assign sums = word_sums(
       stage_data,
       stage_keep,
       stage_index,
@@ -249,7 +249,7 @@ module dzh_ord_txi
       ip_lo  <= (stage_first ? 16'd0 : ip_lo) + 16'(sums.ip_lo);
       tcp_hi <= (stage_first ? 16'd0 : tcp_hi) + 16'(sums.tcp_hi);
       tcp_lo <= (stage_first ? 16'd0 : tcp_lo) + 16'(sums.tcp_lo);
-      for (int lane = 0; lane < TX_LANES; lane++) begin
+      for (int lane = 0; lane < WORD_BYTES; lane++) begin
         if ({1'b0, stage_index, 3'(lane)} == 9'(stage_ctx.tcp_ofs) + 9'd12) begin
           data_offset <= stage_data[lane][7:4];
         end

@@ -515,7 +515,8 @@ module dzh_ord_tb;
   longint unsigned ts_now;
   order_c          current_order[NUM_PORTS];
   host_c           current_host [NUM_PORTS];
-  bit              pattern_10g;
+  bit              line_pattern;
+  bit              port_25g     [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_standin
     int phase;
@@ -535,6 +536,12 @@ module dzh_ord_tb;
         idle_until[p] <= 0;
         phase <= 0;
       end else begin
+        // a one-beat frame can be taken in the cycle it first shows
+        if (u_tx.beat[p].valid && u_tx.beat[p].first && !saw_first[p] && !in_frame[p]) begin
+          saw_first[p] <= 1'b1;
+          first_valid[p] = cycle;
+        end
+
         // beat taken
         if (u_tx.ready[p] && u_tx.beat[p].valid) begin
           if (u_tx.beat[p].first == in_frame[p]) fail($sformatf("port %0d first flag wrong", p));
@@ -565,11 +572,6 @@ module dzh_ord_tb;
           fail($sformatf("port %0d gap inside a frame", p));
         end
 
-        if (u_tx.beat[p].valid && u_tx.beat[p].first && !saw_first[p] && !in_frame[p]) begin
-          saw_first[p] <= 1'b1;
-          first_valid[p] = cycle;
-        end
-
         // the last FCS block waits from fcs_from until the cycle before end_commit
         if (u_tx.fcs_waiting[p] && u_tx.abort_req[p]) abort_seen[p] = 1'b1;
         u_tx.fcs_waiting[p] <= end_due[p] >= 0 && cycle + 1 >= fcs_from[p] &&
@@ -585,10 +587,12 @@ module dzh_ord_tb;
           frame_end[p].push_back(cycle + 1);
         end
 
-        // ready: a fixed 16-of-33 pattern at 10G rate, or random
+        // ready: the beat rate of the line (8 or 20 beats in 33 cycles), or random
         phase <= (phase == 32) ? 0 : phase + 1;
-        if (pattern_10g) begin
-          u_tx.ready[p] <= (phase * 16) % 33 < 16 && cycle + 1 >= idle_until[p];
+        if (line_pattern) begin
+          int beats;
+          beats = port_25g[p] ? 20 : 8;
+          u_tx.ready[p] <= (phase * beats) % 33 < beats && cycle + 1 >= idle_until[p];
         end else begin
           u_tx.ready[p] <= $urandom_range(0, 99) < ready_rate && cycle + 1 >= idle_until[p];
         end
@@ -1320,7 +1324,9 @@ module dzh_ord_tb;
       o = orders[id];
       if (!o.sent) continue;
       p = NUM_FEED_PORTS + o.order_port;
-      if (o.start < o.arrival) fail($sformatf("order %0d started before it arrived", id));
+      if (o.start < o.arrival)
+        fail($sformatf("order %0d started in %0d before it arrived in %0d", id, o.start, o.arrival
+             ));
       if (o.abortable) continue;
       idle = 1'b1;
       foreach (frame_start[p][i]) begin
@@ -1519,7 +1525,11 @@ module dzh_ord_tb;
     bad_rate = 10;
     refuse_rate = 0;
     ready_rate = 100;
-    pattern_10g = 1'b1;
+    line_pattern = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) port_25g[p] = 1'b0;
+    if (HAS_25G && $test$plusargs("rate25")) begin
+      for (int p = 0; p < NUM_PORTS; p++) port_25g[p] = 1'b1;
+    end
     reg_changes = 1'b0;
     do_commits = 1'b0;
     do_acks = 1'b0;
@@ -1552,7 +1562,7 @@ module dzh_ord_tb;
         order_rate = 20;
         host_rate = 30;
         reg_changes = 1'b1;
-        pattern_10g = 1'b0;
+        line_pattern = 1'b0;
         ready_rate = 70;
         txi_gap_rate = 40;
       end
@@ -1567,7 +1577,7 @@ module dzh_ord_tb;
         refuse_rate = 20;
         reg_changes = 1'b1;
         do_commits = 1'b1;
-        pattern_10g = 1'b0;
+        line_pattern = 1'b0;
         ready_rate = 80;
         txi_gap_rate = 40;
       end
@@ -1615,6 +1625,9 @@ module dzh_ord_tb;
         $finish;
       end
     endcase
+
+    void'($value$plusargs("orders=%d", order_count));
+    void'($value$plusargs("hosts=%d", host_count));
 
     generating = 1'b0;
     next_order_id = 0;

@@ -32,10 +32,13 @@ released for sending as follows:
    * - MODE_IMMEDIATE
      - At once.
    * - MODE_ABORTABLE
-     - When the trigger frame (trig_port, trig_frame) has a good verdict. A bad verdict drops the
-       order from its queue without sending it.
+     - In the release cycle given under Abortable release, or once the trigger frame (trig_port,
+       trig_frame) has a good verdict if that comes first. A bad verdict before the release drops
+       the order from its queue without sending it.
 
-The trigger verdict is looked up in a history of the last 64 verdicts of each feed port. Frame
+The mode is the one that comes with the order on risk.order and is latched when the order is
+taken, so a mode change of the session in risk applies to later orders only. The trigger verdict
+is looked up in a history of the last 64 verdicts of each feed port. Frame
 ids of a port are assumed to be consecutive. An order whose trigger frame is more than 63 frames
 older than the latest verdict of that port counts as having a bad verdict.
 
@@ -60,6 +63,63 @@ An abortable order at the head of its queue whose trigger verdict is bad is drop
 which its port starts no order frame. risk.queue_pop of a session pulses in the cycle in which one
 of its orders starts, bypasses its queue or is dropped.
 
+Abortable release
+^^^^^^^^^^^^^^^^^
+
+An abortable order is released before its trigger verdict is known, as early as possible while
+the verdict still comes in time to abort the frame. The verdict must be on rxinfo.verdict in
+cycle E - 2 at the latest, where E is the cycle in which pcs_tx loads the block that carries the
+last FCS byte of the order frame. pcs_tx loads that block no earlier than T + 1 + D, where T is
+the cycle in which the first beat is taken and D = floor(66 n / W) with
+n = floor((max(L, 60) + 11) / 8), L the frame length without FCS and W the TX word width of the
+order port (32 at 10G, 80 at 25G). The release therefore aims at that block, which is the last
+block of the frame only when it is a terminate block.
+
+For an order that arrives in cycle A the trigger port gives the frame end
+F = max(end_ofs, 60) + 4 from its last rxinfo.frame_end before cycle A, if that frame_end
+carried trig_frame, and r, the value of rxinfo.rx_bytes in cycle A - 1. The earliest start is then
+
+    S = A + max(2, ceil((c x R + 640 K) / 640) - D),  R = max(0, F - r)
+
+with L and W taken from the template and the order port rate in the cycle of the start. The
+order is released from cycle S, or from V + 2 if its good verdict is on rxinfo.verdict in a cycle
+V before that, and starts as soon as its port picks it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Trigger port rate
+     - 10G
+     - 25G
+   * - c, time of one byte in 1/640 cycle
+     - 165
+     - 66
+   * - K, margin in cycles
+     - 10
+     - 8
+
+One byte is 8.25 line bits, and a cycle carries 32 line bits at 10G and 80 at 25G, so c is
+exact and all four pairings of RX and TX rates use the same expression. The time base is a
+counter that advances by 640 in every cycle, so no division is needed. K covers the pcs_rx
+latency, which places a block on rx_bytes at least 5 cycles and its verdict at most 9 cycles
+after the RX word that completes it, the rounding of the closing block, and 100 ppm between
+rx_clk and core_clk over a frame of 16,387 bytes. The two cycles from the verdict to the abort
+request are in E - 2.
+
+The rate of a port is the RATE bit of the CTRL register of its RX PCS. dzh_ord keeps a copy of
+it for every port, taken from every write to that address, and uses 10G after core_rst and in
+the small build.
+
+An order whose trigger frame end is not known waits for the verdict. When the trigger frame has
+already ended, the order starts in A + 2 after a good verdict and is dropped after a bad one,
+with status TXS_ABORTED. A frame cut by lock loss or rx_rst has a bad verdict (VERDICT_CUT) and
+is handled in the same way as a bad FCS. The template length and the port rate are read again
+in every cycle for the head of the queue, so a template commit or rate change while the order
+waits is taken into account. Orders of one session leave in order, so an immediate order behind
+a waiting abortable order of its own session waits for it. Orders of the other sessions of the
+port are not delayed, because only released heads take part in the start choice.
+
 Latency
 ^^^^^^^
 
@@ -82,6 +142,8 @@ give 16 bytes per cycle, which is more than the 9.7 bytes per cycle that 25G tak
      - S + 2
    * - Abortable order whose good verdict is on rxinfo.verdict in cycle V
      - V + 3 at the earliest (start in V + 2)
+   * - Abortable order released by the rule in cycle S
+     - S + 1
 
 Sequence numbers and IPv4 ID
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -99,11 +161,21 @@ the sequence space of a session stays contiguous across orders, host frames and 
 Abort
 ^^^^^
 
-While an order frame is in progress, its trigger verdict is looked up in every cycle. Once the
-verdict is known to be bad, tx.abort_req of the port is asserted from a flop, from the second
-cycle after the verdict is on rxinfo.verdict until the end_commit cycle of the frame. pcs_tx
-aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V aborts
-a frame whose end_commit comes in V + 3 or later. Host frames are never aborted by dzh_ord.
+While an order frame is in progress, its trigger verdict is looked up in every cycle.
+tx.abort_req of the port is asserted from a flop until the end_commit cycle of the frame:
+
+* from the second cycle after a bad verdict is on rxinfo.verdict, for immediate and abortable
+  orders alike,
+* from cycle T + 1 + D (as under Abortable release) for an abortable order whose verdict is
+  still unknown in cycle T + D. Such a frame is counted in PENDING_ABORTS of the port. The
+  release rule makes this impossible for a good trigger frame received within 100 ppm.
+
+pcs_tx aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V
+aborts a frame whose end_commit comes in V + 3 or later. An immediate order is never delayed by
+its trigger. If its bad verdict arrives while its frame is still being sent and in time, the
+frame is aborted (TXS_ABORTED). If the verdict comes later, or after the frame has ended, the
+frame goes out whole and the order is logged as TXS_UNCONFIRMED. Host frames are never aborted by
+dzh_ord.
 
 Frame contents
 ^^^^^^^^^^^^^^
@@ -558,6 +630,8 @@ wrap and are cleared by core_rst.
      - Sequence number given to the last session host frame started on the port.
    * - ord_port ABORTS
      - Frames that ended with end_aborted.
+   * - ord_port PENDING_ABORTS
+     - Abortable order frames aborted because their trigger verdict was still unknown.
    * - ord TXI_DISCARDS
      - Host frames discarded when stored.
    * - ord REFUSED
@@ -576,15 +650,3 @@ flags, the verdict history and every counter, and stops any frame in progress. h
 and every output valid is low during reset. The first beat on hostq.txi_beat can be taken in
 the first cycle after reset, and an order on risk.order is taken from that cycle on as well.
 
-Not built
-^^^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - Abortable release by verdict prediction
-     - Abortable orders wait for the good verdict of their trigger frame instead, so they never
-       need an abort.

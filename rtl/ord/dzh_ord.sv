@@ -45,6 +45,7 @@ module dzh_ord
   logic           [   NUM_SESSIONS-1:0][            19:0] tmpl_tcp_part;
   logic           [   NUM_SESSIONS-1:0][            15:0] tmpl_bytes;
   logic           [   NUM_SESSIONS-1:0]                   commit_pending;
+  logic           [   NUM_SESSIONS-1:0][             7:0] tmpl_next_length;
   logic           [NUM_ORDER_PORTS-1:0]                   tmpl_read_en;
   logic           [NUM_ORDER_PORTS-1:0][     TMPL_AW-1:0] tmpl_read_addr;
   logic           [NUM_ORDER_PORTS-1:0][       ROW_W-1:0] tmpl_read_data;
@@ -95,14 +96,50 @@ module dzh_ord
   logic                                                   verdict_seen      [ NUM_FEED_PORTS];
   logic           [     FRAME_ID_W-1:0]                   verdict_last      [ NUM_FEED_PORTS];
   logic           [        HISTORY-1:0]                   verdict_good      [ NUM_FEED_PORTS];
+  logic                                                   end_known         [ NUM_FEED_PORTS];
+  logic           [     FRAME_ID_W-1:0]                   end_id            [ NUM_FEED_PORTS];
+  logic           [         TIME_W-1:0]                   verdict_due       [ NUM_FEED_PORTS];
+
+  // line rate of every port, taken from writes to the control register of its rx pcs
+  logic           [      NUM_PORTS-1:0]                   rate_25g;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rate_25g <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (csr.req.valid && csr.req.write && csr.req.addr == port_addr(8'(p), PCS_RX_CTRL)) begin
+          rate_25g[p] <= HAS_25G && csr.req.wdata[PCS_RX_CTRL_RATE_LSB];
+        end
+      end
+    end
+  end
+
+  // time in 1/640 cycle units
+  logic [TIME_W-1:0] now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(CYCLE_UNITS);
+    end
+  end
 
   dzh_ord_verdict u_verdict (
-      .clk    (clk),
-      .rst    (rst),
-      .verdict(rxinfo.verdict),
-      .seen   (verdict_seen),
-      .last_id(verdict_last),
-      .good   (verdict_good)
+      .clk      (clk),
+      .rst      (rst),
+      .verdict  (rxinfo.verdict),
+      .frame_end(rxinfo.frame_end),
+      .rx_bytes (rxinfo.rx_bytes),
+      .rate_25g (rate_25g[NUM_FEED_PORTS-1:0]),
+      .now      (now),
+      .seen     (verdict_seen),
+      .last_id  (verdict_last),
+      .good     (verdict_good),
+      .end_known(end_known),
+      .end_id   (end_id),
+      .due      (verdict_due)
   );
 
   for (genvar o = 0; o < NUM_ORDER_PORTS; o++) begin : g_rx
@@ -178,7 +215,8 @@ module dzh_ord
       .beat0         (tmpl_beat0),
       .ip_sum        (tmpl_ip_sum),
       .tcp_sum       (tmpl_tcp_sum),
-      .bytes         (tmpl_bytes)
+      .bytes         (tmpl_bytes),
+      .next_length   (tmpl_next_length)
   );
 
   assign tbl.rsp[TBL_T_ORD] = '{
@@ -229,9 +267,27 @@ module dzh_ord
   logic [RISK_LANES-1:0] lane_first;
 
   for (genvar l = 0; l < RISK_LANES; l++) begin : g_lane
+    logic              timed;
+    logic [TIME_W-1:0] deadline;
+
+    // an abortable order whose trigger frame end is known gets a release deadline
+    always_comb begin
+      timed = 1'b0;
+      deadline = verdict_due[0];
+      for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+        if (risk.order[l].dec.trig_port == PORT_W'(p)) begin
+          timed = risk.order[l].mode == MODE_ABORTABLE && end_known[p] &&
+              end_id[p] == risk.order[l].dec.trig_frame;
+          deadline = verdict_due[p];
+        end
+      end
+    end
+
     assign lane_port[l] = order_port[risk.order[l].dec.session];
     assign lane_entry[l] = '{
             age: {stamp, 2'(l)},
+            timed: timed,
+            deadline: deadline,
             entry: '{
                 mode: risk.order[l].mode,
                 order_id: risk.order[l].order_id,
@@ -312,18 +368,32 @@ module dzh_ord
       end
     end
 
+    // release time of a timed head, checked for the next cycle with the template and rate
+    // that a start in that cycle would use.
+    logic [COMMIT_W-1:0] commit_wait;
+    logic [  TIME_W-1:0] slack;
+
+    assign commit_wait = commit_cycles(
+        {1'b0, tmpl_next_length[s]}, rate_25g[NUM_FEED_PORTS+32'(order_port[s])]
+    );
+    assign slack = now + TIME_W'(CYCLE_UNITS) + TIME_W'(commit_wait) * TIME_W'(CYCLE_UNITS) -
+        head_entry[s].deadline;
+
     // the verdict of an abortable head is registered to keep the lookup off the start
     // path, and a pop invalidates it because the next head has not been looked up yet
     logic verdict_good_q;
     logic verdict_bad_q;
+    logic time_ok_q;
 
     always_ff @(posedge clk) begin
       if (rst) begin
         verdict_good_q <= 1'b0;
-        verdict_bad_q  <= 1'b0;
+        verdict_bad_q <= 1'b0;
+        time_ok_q <= 1'b0;
       end else begin
         verdict_good_q <= head_valid[s] && !session_pop[s] && verdict.known && verdict.good;
-        verdict_bad_q  <= head_valid[s] && !session_pop[s] && verdict.known && !verdict.good;
+        verdict_bad_q <= head_valid[s] && !session_pop[s] && verdict.known && !verdict.good;
+        time_ok_q <= head_valid[s] && !session_pop[s] && head_entry[s].timed && !slack[TIME_W-1];
       end
     end
 
@@ -331,7 +401,8 @@ module dzh_ord
       logic here;
       assign here = head_valid[s] && enable[s] && order_port[s] == ORDER_PORT_W'(o);
       assign head_release[o][s] = here && tmpl_valid[s] &&
-          (head_entry[s].entry.mode == MODE_IMMEDIATE || verdict_good_q);
+          (head_entry[s].entry.mode == MODE_IMMEDIATE || verdict_good_q ||
+           (time_ok_q && !verdict_bad_q));
       assign head_drop[o][s] = here && head_entry[s].entry.mode == MODE_ABORTABLE && verdict_bad_q;
     end
 
@@ -352,6 +423,7 @@ module dzh_ord
   logic          [NUM_PORTS-1:0]       count_frame;
   logic          [NUM_PORTS-1:0]       count_host;
   logic          [NUM_PORTS-1:0]       count_abort;
+  logic          [NUM_PORTS-1:0]       count_pending;
   logic          [NUM_PORTS-1:0][31:0] host_seq;
   logic          [NUM_PORTS-1:0]       hold_overflow;
   dzh_tx_start_t [NUM_PORTS-1:0]       port_tx_start;
@@ -389,6 +461,7 @@ module dzh_ord
         .tx_end_aborted  (tx.end_aborted[p]),
         .tx_ts           (ts.tx_ts[p]),
         .tx_abort_req    (tx.abort_req[p]),
+        .tx_rate_25g     (rate_25g[p]),
         .host_ready      (host_ready[p]),
         .host_buf        (host_buf[p]),
         .host_desc       (host_desc[p]),
@@ -440,6 +513,7 @@ module dzh_ord
         .count_frame     (count_frame[p]),
         .count_host      (count_host[p]),
         .count_abort     (count_abort[p]),
+        .count_pending   (count_pending[p]),
         .host_seq        (host_seq[p]),
         .hold_overflow   (hold_overflow[p])
     );
@@ -517,6 +591,7 @@ module dzh_ord
   logic [NUM_PORTS-1:0][31:0] tx_frames;
   logic [NUM_PORTS-1:0][31:0] host_frames;
   logic [NUM_PORTS-1:0][31:0] aborts;
+  logic [NUM_PORTS-1:0][31:0] pending_aborts;
   logic [         31:0]       txi_discards;
   logic [         31:0]       refused;
   logic [         31:0]       log_orders;
@@ -528,6 +603,7 @@ module dzh_ord
       tx_frames <= '0;
       host_frames <= '0;
       aborts <= '0;
+      pending_aborts <= '0;
       txi_discards <= '0;
       refused <= '0;
       log_orders <= '0;
@@ -540,6 +616,7 @@ module dzh_ord
         tx_frames[p] <= tx_frames[p] + 32'(count_frame[p]);
         host_frames[p] <= host_frames[p] + 32'(count_host[p]);
         aborts[p] <= aborts[p] + 32'(count_abort[p]);
+        pending_aborts[p] <= pending_aborts[p] + 32'(count_pending[p]);
       end
       txi_discards <= txi_discards + 32'(txi_discard);
       refused <= refused + 32'(txi_refuse);
@@ -614,6 +691,7 @@ module dzh_ord
           8'(ORD_PORT_HOST_FRAMES): read_data = host_frames[port_index];
           8'(ORD_PORT_HOST_SEQ): read_data = host_seq[port_index];
           8'(ORD_PORT_ABORTS): read_data = aborts[port_index];
+          8'(ORD_PORT_PENDING_ABORTS): read_data = pending_aborts[port_index];
           default: ;
         endcase
       end else begin

@@ -20,6 +20,16 @@ package dzh_ord_pkg;
   localparam int AGE_W = 18;
   localparam int ORDER_PORT_W = (NUM_ORDER_PORTS > 1) ? $clog2(NUM_ORDER_PORTS) : 1;
 
+  // abortable release timing, in units of 1/640 cycle so both line rates count in whole units
+  localparam int TIME_W = 32;
+  localparam int CYCLE_UNITS = 640;
+  localparam int BYTE_UNITS_10G = 165;
+  localparam int BYTE_UNITS_25G = 66;
+  localparam int RX_MARGIN_10G = 10;
+  localparam int RX_MARGIN_25G = 8;
+  localparam int MIN_PADDED = 60;
+  localparam int COMMIT_W = 8;
+
   // patched fields
   localparam int F_SEQ = 0;
   localparam int F_ACK = 1;
@@ -68,8 +78,10 @@ package dzh_ord_pkg;
   } ord_entry_t;
 
   typedef struct packed {
-    logic [AGE_W-1:0] age;
-    ord_entry_t       entry;
+    logic [AGE_W-1:0]  age;
+    logic              timed;
+    logic [TIME_W-1:0] deadline;
+    ord_entry_t        entry;
   } queue_entry_t;
 
   // log hold entry, one per order between its start and its records
@@ -243,6 +255,29 @@ package dzh_ord_pkg;
       state.good  = (distance < FRAME_ID_W'(HISTORY)) && good[frame[$clog2(HISTORY)-1:0]];
     end
     return state;
+  endfunction
+
+  // cycles from the first beat taken to the earliest load of the block with the last FCS byte,
+  // less one: floor(66 n / W) for n = floor((max(L, 60) + 11) / 8)
+  typedef logic [63:0][COMMIT_W-1:0] commit_table_t;
+
+  function automatic commit_table_t commit_table(int word_bits);
+    commit_table_t table_out;
+    for (int n = 0; n < 64; n++) begin
+      table_out[n] = COMMIT_W'((66 * n) / word_bits);
+    end
+    return table_out;
+  endfunction
+
+  localparam commit_table_t COMMIT_10G = commit_table(32);
+  localparam commit_table_t COMMIT_25G = commit_table(80);
+
+  function automatic logic [COMMIT_W-1:0] commit_cycles(logic [8:0] length, logic rate_25g);
+    logic [8:0] padded;
+    logic [5:0] blocks;
+    padded = (length < 9'(MIN_PADDED)) ? 9'(MIN_PADDED) : length;
+    blocks = 6'((10'(padded) + 10'd11) >> 3);
+    return rate_25g ? COMMIT_25G[blocks] : COMMIT_10G[blocks];
   endfunction
 
   // a is older than b when it left risk earlier

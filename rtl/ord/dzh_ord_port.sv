@@ -14,6 +14,7 @@ module dzh_ord_port
     input  logic                    tx_end_aborted,
     input  logic         [TS_W-1:0] tx_ts,
     output logic                    tx_abort_req,
+    input  logic                    tx_rate_25g,
 
     // host frame buffers
     input  logic              host_ready,
@@ -79,6 +80,7 @@ module dzh_ord_port
     output logic        count_frame,
     output logic        count_host,
     output logic        count_abort,
+    output logic        count_pending,
     output logic [31:0] host_seq,
     output logic        hold_overflow
 );
@@ -290,8 +292,7 @@ module dzh_ord_port
     tx_start.bytes = alloc_bytes;
   end
 
-  // checksums
-  // The IPv4 checksum and the session part of the TCP sum are formed from flops in the start
+  // the IPv4 checksum and the session part of the TCP sum are formed from flops in the start
   // cycle, because the IPv4 checksum goes out in the second beat. The order fields are added
   // in the next cycle and the TCP checksum is folded in the one after, ahead of the fourth beat.
   field_map_t host_fields;
@@ -543,16 +544,28 @@ module dzh_ord_port
 
   assign head_hold = hold[hold_read];
 
-  // abort an order frame once its trigger verdict is known to be bad. pcs_tx samples the
-  // request only while the last FCS block waits.
+  // an order frame is aborted once its trigger verdict is known to be bad. An abortable one is
+  // also aborted when its verdict is still unknown in the cycle before the earliest commit of
+  // its last FCS block, counted from the cycle its first beat was taken. pcs_tx samples the
+  // request only while that block waits.
   logic           [    PORT_W-1:0] flight_trig_port;
   logic           [FRAME_ID_W-1:0] flight_trig_frame;
+  logic                            flight_abortable;
+  logic           [           8:0] flight_length;
   verdict_state_t                  flight_verdict;
+  logic                            first_taken;
+  logic                            counting;
+  logic           [  COMMIT_W-1:0] commit_wait;
+  logic                            commit_next;
+  logic                            pending_now;
+  logic                            pending_abort;
 
   always_ff @(posedge clk) begin
     if (start_order) begin
       flight_trig_port  <= start_entry.trig_port;
       flight_trig_frame <= start_entry.trig_frame;
+      flight_abortable  <= start_entry.mode == MODE_ABORTABLE;
+      flight_length     <= start_length;
     end
   end
 
@@ -566,12 +579,38 @@ module dzh_ord_port
     end
   end
 
+  assign first_taken = flight_order && tx_beat.valid && tx_beat.first && tx_ready;
+  assign commit_next = counting && commit_wait == COMMIT_W'(1);
+  assign pending_now = flight_order && commit_next && flight_abortable && !flight_verdict.known;
+
   always_ff @(posedge clk) begin
     if (rst) begin
+      counting <= 1'b0;
+      pending_abort <= 1'b0;
       tx_abort_req <= 1'b0;
     end else begin
-      tx_abort_req <= flight_order && !tx_end_commit && flight_verdict.known &&
-          !flight_verdict.good;
+      if (start_order) begin
+        counting <= 1'b0;
+      end else if (first_taken) begin
+        counting <= 1'b1;
+      end else if (commit_next) begin
+        counting <= 1'b0;
+      end
+      if (start_order) begin
+        pending_abort <= 1'b0;
+      end else if (pending_now) begin
+        pending_abort <= 1'b1;
+      end
+      tx_abort_req <= flight_order && !tx_end_commit &&
+          ((flight_verdict.known && !flight_verdict.good) || pending_abort || pending_now);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_taken) begin
+      commit_wait <= commit_cycles(flight_length, tx_rate_25g);
+    end else if (counting) begin
+      commit_wait <= commit_wait - COMMIT_W'(1);
     end
   end
 
@@ -595,6 +634,7 @@ module dzh_ord_port
   assign count_frame = started_any;
   assign count_host = start_host;
   assign count_abort = tx_end_commit && tx_end_aborted;
+  assign count_pending = pending_now;
   assign hold_overflow = hold_push && !hold_room;
 
   always_ff @(posedge clk) begin

@@ -25,7 +25,10 @@ module dzh_ord_tmpl
     output logic      [NUM_SESSIONS-1:0][BEAT_W-1:0] beat0,
     output logic      [NUM_SESSIONS-1:0][      15:0] ip_sum,
     output logic      [NUM_SESSIONS-1:0][      15:0] tcp_sum,
-    output logic      [NUM_SESSIONS-1:0][      15:0] bytes
+    output logic      [NUM_SESSIONS-1:0][      15:0] bytes,
+
+    // length of the template active in the next cycle
+    output logic [NUM_SESSIONS-1:0][7:0] next_length
 );
 
   tmpl_fmt_t [NUM_SESSIONS-1:0][1:0]             fmt_store;
@@ -124,6 +127,13 @@ module dzh_ord_tmpl
   logic       [WORD_BYTES-1:0][7:0] part_data;
 
   assign engine_busy = eng_state != ENG_IDLE;
+
+  // the store cycle flips the active buffer at its end
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_next
+    logic flip;
+    assign flip = eng_state == ENG_STORE && eng_session == SESSION_AW'(s);
+    assign next_length[s] = fmt_store[s][active[s]^flip].length;
+  end
 
   logic unused;
   assign unused = ^{eng_fmt.buy_byte, eng_fmt.sell_byte};

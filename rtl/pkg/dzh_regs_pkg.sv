@@ -194,6 +194,8 @@ package dzh_regs_pkg;
   localparam logic [31:0] ORD_PORT_HOST_SEQ_RESET = 32'h00000000;
   localparam logic [15:0] ORD_PORT_ABORTS = 16'h00cc;
   localparam logic [31:0] ORD_PORT_ABORTS_RESET = 32'h00000000;
+  localparam logic [15:0] ORD_PORT_PENDING_ABORTS = 16'h00d0;
+  localparam logic [31:0] ORD_PORT_PENDING_ABORTS_RESET = 32'h00000000;
 
   // ord_session
   localparam logic [15:0] ORD_SESSION_BLOCK = 16'h0000;

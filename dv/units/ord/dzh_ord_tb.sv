@@ -142,6 +142,8 @@ module dzh_ord_tb;
     bit              dropped;
     bit              logged;
     longint unsigned tx_ts;
+    bit              timed;
+    longint          release_at;
   endclass
 
   class host_c;
@@ -293,7 +295,7 @@ module dzh_ord_tb;
   endfunction
 
   // template of a session: Ethernet, optional VLAN tag, IPv4, TCP and an order payload
-  function automatic void make_template(int session, int buffer);
+  function automatic void make_template(int session, int buffer, int force_length = 0);
     session_c s;
     bytes_t data;
     int eth;
@@ -311,8 +313,9 @@ module dzh_ord_tb;
     s.sell_byte[2] = s.sell_byte[buffer];
     eth = ($urandom_range(0, 3) == 0) ? 18 : 14;
     payload = $urandom_range(23, 128 - eth - 40);
+    if (force_length != 0) payload = force_length - eth - 40;
     length = eth + 40 + payload;
-    data = {};
+    data   = {};
     for (int i = 0; i < length; i++) data.push_back(8'($urandom));
     put(data, 0, 6, 48'h0200_0000_0100 + session);
     put(data, 6, 6, 48'h0200_0000_0200 + session);
@@ -502,21 +505,25 @@ module dzh_ord_tb;
 
   // pcs_tx stand-in
 
-  bit              in_frame     [NUM_PORTS];
-  bytes_t          rx_bytes     [NUM_PORTS];
-  longint          first_valid  [NUM_PORTS];
-  bit              saw_first    [NUM_PORTS];
-  longint          end_due      [NUM_PORTS];
-  bit              end_abort    [NUM_PORTS];
-  longint          start_due    [NUM_PORTS];
-  longint          fcs_from     [NUM_PORTS];
-  bit              abort_seen   [NUM_PORTS];
-  longint          idle_until   [NUM_PORTS];
+  bit              in_frame        [NUM_PORTS];
+  bytes_t          rx_bytes        [NUM_PORTS];
+  longint          first_valid     [NUM_PORTS];
+  bit              saw_first       [NUM_PORTS];
+  longint          end_due         [NUM_PORTS];
+  bit              end_abort       [NUM_PORTS];
+  longint          start_due       [NUM_PORTS];
+  longint          fcs_from        [NUM_PORTS];
+  bit              abort_seen      [NUM_PORTS];
+  longint          idle_until      [NUM_PORTS];
   longint unsigned ts_now;
-  order_c          current_order[NUM_PORTS];
-  host_c           current_host [NUM_PORTS];
+  order_c          current_order   [NUM_PORTS];
+  host_c           current_host    [NUM_PORTS];
   bit              line_pattern;
-  bit              port_25g     [NUM_PORTS];
+  bit              commit_model;
+  longint          first_taken     [NUM_PORTS];
+  longint          earliest_commit [NUM_PORTS];
+  int              pending_expected[NUM_PORTS];
+  bit              port_25g        [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_standin
     int phase;
@@ -549,10 +556,25 @@ module dzh_ord_tb;
           for (int lane = 0; lane < int'(u_tx.beat[p].count); lane++) begin
             rx_bytes[p].push_back(u_tx.beat[p].data[lane]);
           end
-          if (u_tx.beat[p].first) start_due[p] <= cycle + 2;
+          if (u_tx.beat[p].first) begin
+            start_due[p] <= cycle + 2;
+            first_taken[p] = cycle;
+          end
           if (u_tx.beat[p].last) begin
             longint due;
+            int blocks;
+            int word;
+            blocks = (((rx_bytes[p].size() < 60) ? 60 : rx_bytes[p].size()) + 11) / 8;
+            word = port_25g[p] ? 80 : 32;
+            earliest_commit[p] = first_taken[p] + 1 + (66 * blocks) / word;
             due = cycle + $urandom_range(3, 9);
+            if (commit_model) begin
+              // commit point of pcs_tx: start block at a random even bit, and at 10G up to two
+              // cycles after the first beat
+              due = first_taken[p] + 1 + (port_25g[p] ? 0 : $urandom_range(0, 2)) +
+                  (2 * $urandom_range(0, word / 2 - 1) + 66 * blocks) / word + 1;
+              if (due < cycle + 3) due = cycle + 3;
+            end
             in_frame[p] <= 1'b0;
             saw_first[p] <= 1'b0;
             end_due[p] <= due;
@@ -612,6 +634,11 @@ module dzh_ord_tb;
           bit wanted_abort;
           t = trigger_by_id[current_order[p].trig_port][current_order[p].trig_frame];
           wanted_abort = t.done && !t.good && t.verdict_cycle + 3 <= cycle;
+          if (current_order[p].abortable && cycle - 1 >= earliest_commit[p] &&
+              !(t.done && t.verdict_cycle + 2 <= earliest_commit[p])) begin
+            wanted_abort = 1'b1;
+            pending_expected[p]++;
+          end
           if (abort_seen[p] != wanted_abort)
             fail($sformatf(
                  "order %0d abort request %0d expected %0d (verdict %0d, end %0d)",
@@ -684,9 +711,12 @@ module dzh_ord_tb;
         session_hint = s;
       foreach (ss.pending[i]) begin
         order_c o;
+        bit bad;
         o = orders[ss.pending[i]];
-        if (o.abortable && trigger_by_id[o.trig_port][o.trig_frame].done &&
-            !trigger_by_id[o.trig_port][o.trig_frame].good) begin
+        bad = o.abortable && trigger_by_id[o.trig_port][o.trig_frame].done &&
+            !trigger_by_id[o.trig_port][o.trig_frame].good;
+        // an order released before its verdict may have started before the verdict came
+        if (bad && !o.timed) begin
           o.dropped = 1'b1;
           continue;
         end
@@ -711,6 +741,10 @@ module dzh_ord_tb;
             while (ss.pending.size() != 0 && orders[ss.pending[0]].dropped)
             void'(ss.pending.pop_front());
           end
+        end
+        if (matched == 0 && bad) begin
+          o.dropped = 1'b1;
+          continue;
         end
         break;
       end
@@ -760,11 +794,74 @@ module dzh_ord_tb;
     return triggers[port][$].frame;
   endfunction
 
+  function automatic dzh_order_t risk_order(order_c o);
+    return
+    '{
+        valid: 1'b1,
+        mode: o.abortable ? MODE_ABORTABLE : MODE_IMMEDIATE,
+        order_id: o.id,
+        dec: '{
+            valid: 1'b1,
+            venue: 1'(o.venue),
+            tag: '0,
+            instr: 14'(o.instr),
+            rule: '0,
+            session: 3'(o.session),
+            side: dzh_side_e'(o.side),
+            price: o.price,
+            qty: o.qty,
+            seq: '0,
+            key: o.key,
+            trig_port: 3'(o.trig_port),
+            trig_frame: 16'(o.trig_frame),
+            rx_ts: o.rx_ts
+        }
+    }
+    ;
+  endfunction
+
+  // directed orders, sent on lane 0 in the cycle after they are queued here
+  order_c directed[$];
+
+  function automatic order_c new_order(int session, bit abortable, int trig_port, int trig_frame);
+    order_c   o;
+    session_c ss;
+    ss = sessions[session];
+    o = new();
+    o.id = next_order_id++;
+    o.session = session;
+    o.order_port = ss.order_port;
+    o.lane = 0;
+    o.abortable = abortable;
+    o.side = 1'($urandom);
+    o.price = $urandom;
+    o.qty = $urandom;
+    o.key = $urandom;
+    o.instr = $urandom_range(0, 16383);
+    o.venue = $urandom_range(0, NUM_VENUES - 1);
+    o.trig_port = trig_port;
+    o.trig_frame = trig_frame;
+    o.rx_ts = {$urandom, $urandom};
+    o.start = -1;
+    o.release_at = -1;
+    orders[o.id] = o;
+    return o;
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       u_risk.order <= '0;
     end else begin
       u_risk.order <= '0;
+      if (directed.size() != 0) begin
+        order_c o;
+        o = directed.pop_front();
+        o.arrival = cycle + 1;
+        sessions[o.session].pending.push_back(o.id);
+        sessions[o.session].accepted++;
+        log_outstanding++;
+        u_risk.order[0] <= risk_order(o);
+      end
       if (generating && next_order_id < order_count && $urandom_range(
               0, 99
           ) < order_rate && !(idle_only && log_outstanding != 0)) begin
@@ -882,7 +979,33 @@ module dzh_ord_tb;
     end
   end
 
-  // verdicts and segments
+  // trigger frame on a feed port as the RX path shows it, at the extremes that pcs_rx allows:
+  // a block reaches rx_bytes 5 cycles after the word that completes it, and the verdict comes
+  // 9 cycles after the word that completes the closing block, with the word clock 100 ppm fast
+  // or slow.
+  bit  rx_active  [NUM_FEED_PORTS];
+  real rx_start   [NUM_FEED_PORTS];
+  real rx_blocks  [NUM_FEED_PORTS];
+  int  rx_length  [NUM_FEED_PORTS];
+  int  rx_end_ofs [NUM_FEED_PORTS];
+  int  rx_frame   [NUM_FEED_PORTS];
+  bit  rx_end_sent[NUM_FEED_PORTS];
+  int  rx_history [NUM_FEED_PORTS] [longint];
+
+  function automatic int rx_model_bytes(int p, longint when);
+    real blocks;
+    int  bytes;
+    blocks = (real'(when - 5) - rx_start[p]) * rx_blocks[p];
+    if (blocks < 1.0) return 0;
+    bytes = 8 * ($floor(blocks) - 1);
+    return (bytes > rx_length[p]) ? rx_length[p] : bytes;
+  endfunction
+
+  function automatic longint rx_model_verdict(int p);
+    int closing;
+    closing = rx_length[p] / 8 + 1;
+    return longint'($ceil(rx_start[p] + real'(closing + 1) / rx_blocks[p])) + 9;
+  endfunction
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -891,6 +1014,23 @@ module dzh_ord_tb;
       u_rxinfo.frame_end[p] <= '0;
       u_rxinfo.link[p] <= '{link_up: 1'b1, block_lock: 1'b1, default: 1'b0};
       u_rxinfo.rx_bytes[p] <= '0;
+    end
+    for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+      if (!rst && rx_active[p]) begin
+        int bytes;
+        bytes = rx_model_bytes(p, cycle + 1);
+        u_rxinfo.rx_bytes[p] <= OFS_W'(bytes);
+        rx_history[p][cycle+1] = bytes;
+        if (bytes >= 24 && !rx_end_sent[p]) begin
+          rx_end_sent[p] = 1'b1;
+          u_rxinfo.frame_end[p] <= '{
+              valid: 1'b1,
+              port: 3'(p),
+              frame_id: 16'(rx_frame[p]),
+              end_ofs: OFS_W'(rx_end_ofs[p])
+          };
+        end
+      end
     end
     if (!rst) begin
       for (int p = 0; p < NUM_FEED_PORTS; p++) begin
@@ -1117,7 +1257,7 @@ module dzh_ord_tb;
       fail($sformatf("order %0d status %0d expected %0d", id, rec[5][17:16], status));
     if (rec[6] != (o.dropped ? 64'h0 : o.tx_ts))
       fail($sformatf("order %0d tx_ts %h expected %h", id, rec[6], o.tx_ts));
-    if (o.abortable && o.sent && (!t.good || o.start < t.verdict_cycle + 2))
+    if (o.abortable && !o.timed && o.sent && (!t.good || o.start < t.verdict_cycle + 2))
       fail($sformatf(
            "abortable order %0d started in %0d before its good verdict in %0d",
            id,
@@ -1147,10 +1287,294 @@ module dzh_ord_tb;
     end
   end
 
+  // abortable release
+
+  task automatic set_rate(int port, bit rate_25g);
+    port_25g[port] = rate_25g;
+    csr_write(port_addr(8'(port), PCS_RX_CTRL), 32'(rate_25g));
+  endtask
+
+  task automatic wait_idle();
+    int waited;
+    waited = 0;
+    while (waited < 5000 && (log_outstanding != 0 || directed.size() != 0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (40) @(posedge clk);
+    if (log_outstanding != 0) fail("orders still outstanding before a directed case");
+  endtask
+
+  // a trigger frame of the given length through the FCS starts arriving on feed port 0
+  function automatic trigger_c rx_frame_start(int length, bit good, real ppm);
+    trigger_c t;
+    int p;
+    p = 0;
+    t = new();
+    t.port = p;
+    t.frame = next_frame_id[p];
+    next_frame_id[p] = (next_frame_id[p] + 1) & 32'hffff;
+    t.good = good;
+    rx_active[p] = 1'b1;
+    rx_start[p] = real'(cycle + 2);
+    rx_blocks[p] = (port_25g[p] ? 80.0 : 32.0) / 66.0 * (1.0 + ppm);
+    rx_length[p] = length;
+    rx_end_ofs[p] = length - 4;
+    rx_frame[p] = t.frame;
+    rx_end_sent[p] = 1'b0;
+    rx_history[p].delete();
+    t.due = rx_model_verdict(p);
+    triggers[p].push_back(t);
+    trigger_by_id[p][t.frame] = t;
+    return t;
+  endfunction
+
+  // earliest start of an abortable order by the release rule
+  function automatic longint release_expected(order_c o, trigger_c t);
+    session_c ss;
+    longint arrival;
+    int rx_bytes_seen;
+    int remaining;
+    int frame_bytes;
+    int byte_units;
+    int margin;
+    int blocks;
+    int commit;
+    longint delay;
+    ss = sessions[o.session];
+    arrival = o.arrival;
+    rx_bytes_seen = rx_history[t.port].exists(arrival - 1) ? rx_history[t.port][arrival-1] : 0;
+    frame_bytes = ((rx_end_ofs[t.port] < 60) ? 60 : rx_end_ofs[t.port]) + 4;
+    remaining = (frame_bytes > rx_bytes_seen) ? frame_bytes - rx_bytes_seen : 0;
+    byte_units = port_25g[t.port] ? 66 : 165;
+    margin = port_25g[t.port] ? 8 : 10;
+    blocks = (((ss.length[ss.active] < 60) ? 60 : ss.length[ss.active]) + 11) / 8;
+    commit = (66 * blocks) / (port_25g[NUM_FEED_PORTS+o.order_port] ? 80 : 32);
+    delay = (longint'(byte_units) * remaining + 640 * margin + 639) / 640 - commit;
+    if (delay < 2) delay = 2;
+    return arrival + delay;
+  endfunction
+
+  task automatic new_template(int session, int length);
+    session_c ss;
+    ss = sessions[session];
+    make_template(session, 1 - ss.active, length);
+    write_template(session, 1 - ss.active);
+    commit_template(session, 1 - ss.active);
+    ss.active = 1 - ss.active;
+  endtask
+
+  // a trigger frame on feed port 1 whose good verdict has already come
+  task automatic good_trigger(output trigger_c t);
+    t = new();
+    t.port = 1;
+    t.frame = next_frame_id[1];
+    next_frame_id[1] = (next_frame_id[1] + 1) & 32'hffff;
+    t.good = 1'b1;
+    t.due = cycle;
+    triggers[1].push_back(t);
+    trigger_by_id[1][t.frame] = t;
+    while (!t.done) @(posedge clk);
+  endtask
+
+  task automatic wait_logged(order_c o);
+    int waited;
+    waited = 0;
+    while (!o.logged && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!o.logged) fail($sformatf("order %0d never logged", o.id));
+  endtask
+
+  // position 0, 1, 2: the order arrives when a tenth, half or all of the trigger frame has
+  // been shown; position 3: after the verdict
+  task automatic release_case(bit rx_25g, bit tx_25g, int length, int position, bit good, real ppm,
+                              bit second);
+    trigger_c t;
+    trigger_c behind_trigger;
+    order_c o;
+    order_c next;
+    longint expected;
+    longint fallback;
+    int target;
+    int session;
+    wait_idle();
+    session = 0;
+    if (port_25g[0] != rx_25g) set_rate(0, rx_25g);
+    if (port_25g[NUM_FEED_PORTS+sessions[session].order_port] != tx_25g)
+      set_rate(NUM_FEED_PORTS + sessions[session].order_port, tx_25g);
+    repeat (4) @(posedge clk);
+    if (second) good_trigger(behind_trigger);
+    t = rx_frame_start(length, good, ppm);
+    // an order comes at the earliest after the first payload bytes of its trigger frame
+    target = (position == 0) ? ((length / 10 > 48) ? length / 10 : 48) :
+        (position == 1) ? length / 2 : length;
+    if (position == 3) begin
+      while (!t.done) @(posedge clk);
+      repeat (2) @(posedge clk);
+    end else begin
+      while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < target) @(posedge clk);
+    end
+    o = new_order(session, 1'b1, 0, t.frame);
+    o.timed = 1'b1;
+    directed.push_back(o);
+    if (second) begin
+      @(posedge clk);
+      next = new_order(session, 1'b0, 1, behind_trigger.frame);
+      directed.push_back(next);
+    end
+    while (o.arrival == 0) @(posedge clk);
+    wait_logged(o);
+    if (second) wait_logged(next);
+    rx_active[0] = 1'b0;
+    release_checked++;
+
+    // the release rule, or the verdict if it comes first
+    expected = release_expected(o, t);
+    fallback = t.verdict_cycle + 2;
+    if (position == 3) expected = (fallback > o.arrival + 2) ? fallback : o.arrival + 2;
+    else if (fallback < expected) expected = fallback;
+    o.release_at = expected;
+    if (good) begin
+      if (!o.sent || o.aborted)
+        fail($sformatf(
+             "order %0d on a good trigger was not sent whole (sent %0d aborted %0d)",
+             o.id,
+             o.sent,
+             o.aborted
+             ));
+      else if (o.start != expected)
+        fail($sformatf(
+             "order %0d (%0dG to %0dG, %0d bytes, position %0d) started %0d cycles after arrival, expected %0d",
+             o.id,
+             rx_25g ? 25 : 10,
+             tx_25g ? 25 : 10,
+             length,
+             position,
+             o.start - o.arrival,
+             expected - o.arrival
+             ));
+      if (o.start - o.arrival > release_delay_max) release_delay_max = o.start - o.arrival;
+    end else if (o.sent) begin
+      if (o.start != expected)
+        fail($sformatf(
+             "order %0d on a bad trigger started %0d cycles after arrival, expected %0d",
+             o.id,
+             o.start - o.arrival,
+             expected - o.arrival
+             ));
+      if (!o.aborted) fail($sformatf("order %0d on a bad trigger was not aborted", o.id));
+      else bad_in_flight++;
+    end else if (!o.dropped) begin
+      fail($sformatf("order %0d on a bad trigger neither sent nor dropped", o.id));
+    end
+    if (second) begin
+      if (!next.sent || next.aborted)
+        fail($sformatf("order %0d behind order %0d was not sent whole", next.id, o.id));
+      else if (o.aborted && next.seq != o.seq)
+        fail($sformatf(
+             "order %0d took sequence %h, aborted order %0d had %h", next.id, next.seq, o.id, o.seq
+             ));
+      else if (o.aborted) returned_checked++;
+    end
+  endtask
+
+  int release_checked;
+  int bad_in_flight;
+  int returned_checked;
+  longint release_delay_max;
+
+  task automatic release_test();
+    real ppm[2];
+    int lengths[2];
+    ppm = '{1.0e-4, -1.0e-4};
+    lengths = '{64, 1500};
+    commit_model = 1'b1;
+    for (int rx = 0; rx < (HAS_25G ? 2 : 1); rx++) begin
+      for (int tx = 0; tx < (HAS_25G ? 2 : 1); tx++) begin
+        // alternate between a template whose last FCS byte ends a data block (84 bytes, so an
+        // empty terminate block follows) and one whose last FCS byte is in the terminate block
+        new_template(0, (2 * rx + tx) % 2 == 0 ? 84 : 101);
+        foreach (lengths[k]) begin
+          for (int position = 0; position < 4; position++) begin
+            foreach (ppm[i]) release_case(1'(rx), 1'(tx), lengths[k], position, 1'b1, ppm[i], 1'b0);
+          end
+        end
+      end
+    end
+    $display("release cases %0d, longest release delay %0d cycles", release_checked,
+             release_delay_max);
+  endtask
+
+  task automatic release_abort_test();
+    commit_model = 1'b1;
+    for (int rx = 0; rx < (HAS_25G ? 2 : 1); rx++) begin
+      for (int tx = 0; tx < (HAS_25G ? 2 : 1); tx++) begin
+        new_template(0, (2 * rx + tx) % 2 == 0 ? 84 : 101);
+        for (int position = 0; position < 3; position++) begin
+          release_case(1'(rx), 1'(tx), 1500, position, 1'b0, 1.0e-4, 1'b1);
+          release_case(1'(rx), 1'(tx), 64, position, 1'b0, -1.0e-4, 1'b1);
+        end
+      end
+    end
+    $display("bad triggers %0d, aborted in flight %0d, ranges returned to the next order %0d",
+             release_checked, bad_in_flight, returned_checked);
+    if (bad_in_flight == 0 || returned_checked == 0)
+      fail("no abortable order was aborted in flight with an order behind it");
+  endtask
+
+  // an abortable order waits on a long trigger frame while orders of its own session queue
+  // behind it in immediate mode, and another session of the port sends at once
+  task automatic release_mode_test();
+    trigger_c t;
+    order_c waiting;
+    order_c behind;
+    order_c other;
+    int other_session;
+    commit_model  = 1'b1;
+    other_session = (NUM_ORDER_PORTS > 1) ? 2 : 1;
+    for (int k = 0; k < 4; k++) begin
+      bit good;
+      good = k % 2 == 0;
+      wait_idle();
+      t = rx_frame_start(1500, good, 1.0e-4);
+      while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < 100) @(posedge clk);
+      waiting = new_order(0, 1'b1, 0, t.frame);
+      waiting.timed = 1'b1;
+      directed.push_back(waiting);
+      repeat (3) @(posedge clk);
+      behind = new_order(0, 1'b0, 0, t.frame);
+      directed.push_back(behind);
+      repeat (5) @(posedge clk);
+      other = new_order(other_session, 1'b0, 0, t.frame);
+      directed.push_back(other);
+      wait_logged(waiting);
+      wait_logged(behind);
+      wait_logged(other);
+      rx_active[0] = 1'b0;
+      if (other.start != other.arrival)
+        fail($sformatf(
+             "immediate order %0d of session %0d waited %0d cycles behind an abortable order",
+             other.id,
+             other_session,
+             other.start - other.arrival
+             ));
+      if (!behind.sent) fail($sformatf("immediate order %0d was not sent", behind.id));
+      if (good && !(waiting.sent && behind.start > waiting.start))
+        fail($sformatf("order %0d did not follow abortable order %0d", behind.id, waiting.id));
+      if (!good && waiting.sent && !waiting.aborted)
+        fail($sformatf("abortable order %0d on a bad trigger was sent whole", waiting.id));
+    end
+  endtask
+
   // stimulus
 
   task automatic configure();
     quiet = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_25g[p]) set_rate(p, 1'b1);
+    end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       session_c ss;
       ss = sessions[s];
@@ -1424,6 +1848,9 @@ module dzh_ord_tb;
       csr_read(port_addr(8'(p), ORD_PORT_ABORTS), value);
       if (value != 32'(aborts_seen[p]))
         fail($sformatf("port %0d ABORTS %0d expected %0d", p, value, aborts_seen[p]));
+      csr_read(port_addr(8'(p), ORD_PORT_PENDING_ABORTS), value);
+      if (value != 32'(pending_expected[p]))
+        fail($sformatf("port %0d PENDING_ABORTS %0d expected %0d", p, value, pending_expected[p]));
       csr_read(port_addr(8'(p), ORD_PORT_HOST_SEQ), value);
       if (value != last_host_seq[p])
         fail($sformatf("port %0d HOST_SEQ %h expected %h", p, value, last_host_seq[p]));
@@ -1488,6 +1915,7 @@ module dzh_ord_tb;
       frames_seen[p] = 0;
       host_started[p] = 0;
       aborts_seen[p] = 0;
+      pending_expected[p] = 0;
       last_host_seq[p] = 0;
     end
     host_frames = {};
@@ -1526,6 +1954,8 @@ module dzh_ord_tb;
     refuse_rate = 0;
     ready_rate = 100;
     line_pattern = 1'b1;
+    commit_model = 1'b0;
+    for (int p = 0; p < NUM_FEED_PORTS; p++) rx_active[p] = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) port_25g[p] = 1'b0;
     if (HAS_25G && $test$plusargs("rate25")) begin
       for (int p = 0; p < NUM_PORTS; p++) port_25g[p] = 1'b1;
@@ -1619,6 +2049,10 @@ module dzh_ord_tb;
         order_rate = 15;
         do_reset = 1'b1;
       end
+      "release", "release_abort", "release_mode": begin
+        order_count  = 0;
+        line_pattern = 1'b1;
+      end
       default: begin
         $display("unknown test %s", test_name);
         $display("TEST FAILED");
@@ -1681,15 +2115,23 @@ module dzh_ord_tb;
       configure();
     end
 
-    generating = 1'b1;
-    fork
-      host_traffic();
-      register_traffic();
-      if (do_acks) ack_test();
-    join_none
-    while (next_order_id < order_count) @(posedge clk);
-    generating = 1'b0;
-    wait fork;
+    if (test_name == "release") begin
+      release_test();
+    end else if (test_name == "release_abort") begin
+      release_abort_test();
+    end else if (test_name == "release_mode") begin
+      release_mode_test();
+    end else begin
+      generating = 1'b1;
+      fork
+        host_traffic();
+        register_traffic();
+        if (do_acks) ack_test();
+      join_none
+      while (next_order_id < order_count) @(posedge clk);
+      generating = 1'b0;
+      wait fork;
+    end
     drain();
     check_timing();
     check_counters();

@@ -2,7 +2,8 @@
 -- Both lines carry the same three packets in order. Each copy can arrive whole, be dropped,
 -- be cut by a lock loss after any number of messages, fail its FCS, or fail its FCS with a
 -- corrupted sequence number. Lines run at independent speeds, the hold timer can expire at any
--- time while a packet waits, and a line buffer holds two packets.
+-- time while a packet waits, and a line buffer holds two packets. A line is full when both its
+-- packets have ended, which stands for the 926 rows of ended packets in the design.
 
 const
   NSEQ: 4;       -- sequence numbers 0 to 3
@@ -227,8 +228,21 @@ ruleset l: line_t do
     active_line := l;
   end;
 
-  rule "hold expires or buffer full, gap declared"
+  rule "hold expires, gap declared"
     !active & line[l].fill > 0 & line[l].buf[0].arrived > 0
+    & seen_first(line[l].buf[0]) > expected
+    & line[l].buf[0].verdict = VGOOD
+  ==>
+  begin
+    lossy_gap := true;
+    report_gap(expected, seen_first(line[l].buf[0]));
+    expected := seen_first(line[l].buf[0]);
+    active := true;
+    active_line := l;
+  end;
+
+  rule "own line full, gap declared"
+    !active & line[l].fill = BUF & line[l].buf[BUF-1].ended & line[l].buf[0].arrived > 0
     & seen_first(line[l].buf[0]) > expected
     & line[l].buf[0].verdict = VGOOD
   ==>

@@ -9,7 +9,9 @@ module dzh_feed_chk
     input logic                        expected_load,
     input logic            [SEQ_W-1:0] expected_value,
     input logic                        flush_collision,
-    input logic                        verdict_lost
+    input logic                        verdict_lost,
+    input logic            [       1:0] payload_overlap,
+    input logic            [       1:0] record_starved
 );
 
   // one start and one key per cycle
@@ -27,6 +29,10 @@ module dzh_feed_chk
   // line buffer and verdict bookkeeping
   assert property (@(posedge clk) disable iff (rst) !flush_collision);
   assert property (@(posedge clk) disable iff (rst) !verdict_lost);
+  assert property (@(posedge clk) disable iff (rst) payload_overlap == '0);
+  for (genvar x = 0; x < 2; x++) begin : g_line
+    assert property (@(posedge clk) disable iff (rst) record_starved[x] [* 4] |-> 1'b0);
+  end
 
   // sequence numbers, with range events moved to the cycle their messages are shown
   dzh_feed_event_t gap_d1;

@@ -17,22 +17,33 @@ module dzh_feed_line
     output logic                           empty
 );
 
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_AW = $clog2(BANK_ROWS);
+  localparam int QUEUE_W = $clog2(QUEUE_ROWS + 1);
+
+  typedef struct packed {
+    dzh_feed_packet_t packet;
+    logic [OFS_W-1:0] len;
+    logic             cut;
+  } record_t;
+
   // write side
   logic [ROW_W-1:0] write_row;
   logic [COLS-1:0][7:0] write_buf;
   logic [OFS_W-1:0] in_end;
   logic in_active;
   logic flush_pending;
-  logic [REC_W-1:0] in_record;
+  logic write_held;
+  logic [ROW_W-1:0] write_held_row;
+  row_t write_held_data;
 
-  // packet records
-  dzh_feed_packet_t record_packet[PKT_RECORDS];
-  logic [OFS_W-1:0] record_len[PKT_RECORDS];
-  logic [PKT_RECORDS-1:0] record_ended;
-  logic [PKT_RECORDS-1:0] record_cut;
+  // packet records, the newest in flops and the older ones in a RAM
+  record_t in_rec;
+  logic [REC_W-1:0] in_record;
   logic [REC_W-1:0] record_wr;
   logic [REC_W-1:0] record_rd;
   logic [REC_W:0] record_count;
+  logic [ROW_W:0] ended_rows;
 
   // read side
   logic [OFS_W-1:0] rd_ofs;
@@ -40,16 +51,12 @@ module dzh_feed_line
   logic [ROW_W-1:0] fetch_row;
   logic inflight;
   logic [ROW_W-1:0] inflight_row;
-  logic [1:0] queue_valid;
-  logic [ROW_W-1:0] queue_row[2];
-  logic [COLS-1:0][7:0] queue_data[2];
-
-  // ram port
-  logic ram_en;
-  logic ram_we;
-  logic [ROW_W-1:0] ram_addr;
-  row_bits_t ram_wdata;
-  row_bits_t ram_rdata;
+  logic read_held;
+  logic [ROW_W-1:0] read_held_row;
+  row_t read_held_data;
+  logic [QUEUE_W-1:0] queue_count;
+  logic [ROW_W-1:0] queue_row[QUEUE_ROWS];
+  row_t queue_data[QUEUE_ROWS];
 
   // input beat in columns
   logic [COLS-1:0][7:0] in_data;
@@ -99,9 +106,7 @@ module dzh_feed_line
   assign row_final = beat_in_packet && (beat_overflow ? (in_col != '0) :
                                         ((payload.last || payload.cut) && in_new_end[COL_W-1:0] != '0));
   assign drop = start_new && !accept_new;
-  // a line counts as full one packet early, so that the packet after a released one still fits
-  assign full = (record_count >= (REC_W + 1)'(PKT_RECORDS - 1)) ||
-      (free_rows < ROW_W'(2 * RESERVE_ROWS));
+  assign full = ended_rows >= (ROW_W + 1)'(FULL_ROWS);
   assign empty = record_count == '0;
 
   always_comb begin
@@ -111,8 +116,23 @@ module dzh_feed_line
     end
   end
 
+  // record reads
+  logic record_ram_we;
+  logic [REC_W-1:0] record_ram_addr;
+  record_t record_ram_wdata;
+  record_t record_ram_rdata;
+  logic record_fetch_now;
+  logic record_inflight;
+  logic [REC_W-1:0] record_inflight_index;
+  logic [REC_W-1:0] record_fetch;
+  logic [REC_W-1:0] record_fetch_base;
+  logic [1:0] rq_valid;
+  logic [REC_W-1:0] rq_index[2];
+  record_t rq_data[2];
+
   // head of line
-  dzh_feed_packet_t head_record;
+  dzh_feed_packet_t incoming;
+  record_t head_record;
   logic [OFS_W-1:0] head_len;
   logic head_receiving;
   logic head_ended;
@@ -127,7 +147,6 @@ module dzh_feed_line
   logic [OFS_W-1:0] behind;
 
   always_comb begin
-    dzh_feed_packet_t incoming;
     incoming = '{
         port: payload.port,
         frame_id: payload.frame_id,
@@ -136,34 +155,39 @@ module dzh_feed_line
         verdict_good: 1'b0,
         overflow: 1'b0
     };
-    have_head = (record_count != 0) || accept_new;
-    head_receiving = (record_count == 0) ? accept_new :
-        ((record_count == 1) && !record_ended[record_rd]);
+
+    // the newest packet is never in the RAM, so a line of one packet reads its record from flops
     if (record_count == 0) begin
-      head_record = incoming;
+      head_record = '{packet: incoming, len: '0, cut: 1'b0};
+      have_head = accept_new;
+    end else if (record_count == 1) begin
+      head_record = in_rec;
+      have_head = 1'b1;
     end else begin
-      head_record = record_packet[record_rd];
+      head_record = rq_data[0];
+      have_head = rq_valid[0] && rq_index[0] == record_rd;
     end
+    head_receiving = (record_count == 0) ? accept_new : ((record_count == 1) && in_active);
     if (head_receiving) begin
       head_len = !beat_in_packet ? in_end : beat_overflow ? in_base : in_new_end[OFS_W-1:0];
       head_ended = beat_ends;
       head_cut = beat_in_packet && (payload.cut || beat_overflow);
-      head_record.overflow = head_record.overflow || beat_overflow;
+      head_record.packet.overflow = head_record.packet.overflow || beat_overflow;
     end else begin
-      head_len   = record_len[record_rd];
+      head_len   = head_record.len;
       head_ended = 1'b1;
-      head_cut   = record_cut[record_rd];
+      head_cut   = head_record.cut;
     end
 
     // verdicts are forwarded so that a packet finished in the cycle its verdict arrives
     // still sees it
-    if (verdict.valid && verdict.port == head_record.port &&
-        verdict.frame_id == head_record.frame_id) begin
-      head_record.verdict_valid = 1'b1;
-      head_record.verdict_good  = verdict.good;
+    if (verdict.valid && verdict.port == head_record.packet.port &&
+        verdict.frame_id == head_record.packet.frame_id) begin
+      head_record.packet.verdict_valid = 1'b1;
+      head_record.packet.verdict_good  = verdict.good;
     end
 
-    from_queue = queue_valid[0] && (queue_row[0] == rd_row);
+    from_queue = queue_count != '0 && (queue_row[0] == rd_row);
     from_write = !from_queue && (rd_row == write_row);
     avail = head_len - rd_ofs;
     count_cap = (rd_ofs == '0) ? (TAKE_W + 1)'(COLS) : (TAKE_W + 1)'(BEAT_BYTES);
@@ -192,7 +216,7 @@ module dzh_feed_line
     head.lo = rd_ofs;
     head.count = count[TAKE_W-1:0];
     head.data = from_queue ? queue_data[0] : bypass_data;
-    head.packet = head_record;
+    head.packet = head_record.packet;
   end
 
   // consumption
@@ -211,60 +235,76 @@ module dzh_feed_line
         rd_row_next = rd_row_next + 1'b1;
       end
     end
-    pop_queue = queue_valid[0] && (queue_row[0] != rd_row_next);
+    pop_queue = queue_count != '0 && (queue_row[0] != rd_row_next);
   end
 
-  // ram access, writes first
+  // rows pass through a write register, which takes the RAM port in the next cycle
   logic write_now;
   logic [COLS-1:0][7:0] write_data;
   logic [ROW_W-1:0] fetch_base;
   logic queue_room;
   logic fetch_now;
   logic write_through;
+  logic ram_en;
+  logic [ROW_W-1:0] ram_addr;
+  row_bits_t ram_rdata[BANKS];
 
   always_comb begin
     write_now = row_complete || row_final || flush_pending;
     write_data = (row_complete || row_final) ? row_data : write_buf;
-    fetch_base = (queue_valid == '0 && !inflight) ? rd_row : fetch_row;
-    queue_room = (32'(queue_valid[0]) + 32'(queue_valid[1]) + 32'(inflight)) < 2;
-    fetch_now = !write_now && queue_room && (fetch_base != write_row);
-    write_through = write_now && queue_room && (fetch_base == write_row);
-    ram_en = write_now || fetch_now;
-    ram_we = write_now;
-    ram_addr = write_now ? write_row : fetch_base;
-    ram_wdata = row_bits_t'(write_data);
+    fetch_base = (queue_count == '0 && !inflight && !read_held) ? rd_row : fetch_row;
+    queue_room = 32'(queue_count) + 32'(inflight) + 32'(read_held) < QUEUE_ROWS;
+    fetch_now = !write_held && queue_room && (fetch_base != write_row);
+
+    // a row still in flight would land after the written one, so the written row then waits
+    // for its own read
+    write_through = write_now && queue_room && !inflight && (fetch_base == write_row);
+    ram_en = write_held || fetch_now;
+    ram_addr = write_held ? write_held_row : fetch_base;
   end
 
-  // two-entry queue, popped entries shift down before pushes
-  logic [1:0] queue_kept;
-  logic [1:0] queue_valid_next;
-  logic inflight_slot;
-  logic through_slot;
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    dzh_ram_sp #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH(COLS * 8)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en && ram_addr[ROW_W-1-:BANK_W] == BANK_W'(b)),
+        .we   (write_held),
+        .addr (ram_addr[BANK_AW-1:0]),
+        .wdata(row_bits_t'(write_held_data)),
+        .rdata(ram_rdata[b])
+    );
+  end
+
+  // queue update, popped entries shift down before the read register and then the written
+  // row are appended
+  logic [QUEUE_W-1:0] queue_kept;
+  logic [QUEUE_W-1:0] queue_count_next;
+  logic [ROW_W-1:0] queue_row_next[QUEUE_ROWS];
+  row_t queue_data_next[QUEUE_ROWS];
 
   always_comb begin
-    queue_kept = pop_queue ? {1'b0, queue_valid[1]} : queue_valid;
-    inflight_slot = queue_kept[0];
-    through_slot = queue_kept[0] || inflight;
-    queue_valid_next = queue_kept;
-    if (inflight) begin
-      queue_valid_next[inflight_slot] = 1'b1;
-    end
-    if (write_through) begin
-      queue_valid_next[through_slot] = 1'b1;
+    queue_kept = queue_count - QUEUE_W'(pop_queue);
+    queue_count_next = queue_kept + QUEUE_W'(read_held) + QUEUE_W'(write_through);
+    for (int i = 0; i < QUEUE_ROWS; i++) begin
+      if (pop_queue && i + 1 < QUEUE_ROWS) begin
+        queue_row_next[i]  = queue_row[(i+1)%QUEUE_ROWS];
+        queue_data_next[i] = queue_data[(i+1)%QUEUE_ROWS];
+      end else begin
+        queue_row_next[i]  = queue_row[i];
+        queue_data_next[i] = queue_data[i];
+      end
+      if (read_held && QUEUE_W'(i) == queue_kept) begin
+        queue_row_next[i]  = read_held_row;
+        queue_data_next[i] = read_held_data;
+      end
+      if (write_through && QUEUE_W'(i) == queue_kept + QUEUE_W'(read_held)) begin
+        queue_row_next[i]  = write_row;
+        queue_data_next[i] = write_data;
+      end
     end
   end
-
-  dzh_ram_sp #(
-      .DEPTH(BUF_ROWS),
-      .WIDTH(COLS * 8)
-  ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
 
   // write side state
   always_ff @(posedge clk) begin
@@ -273,15 +313,12 @@ module dzh_feed_line
       in_end <= '0;
       in_active <= 1'b0;
       flush_pending <= 1'b0;
-      in_record <= '0;
+      write_held <= 1'b0;
     end else begin
       if (payload.valid && payload.first) begin
         in_active <= accept_new && !beat_ends;
       end else if (beat_ends) begin
         in_active <= 1'b0;
-      end
-      if (accept_new) begin
-        in_record <= record_wr;
       end
       if (beat_in_packet && !beat_overflow) begin
         in_end <= in_new_end[OFS_W-1:0];
@@ -294,10 +331,13 @@ module dzh_feed_line
       if (write_now) begin
         write_row <= write_row + 1'b1;
       end
+      write_held <= write_now;
     end
   end
 
   always_ff @(posedge clk) begin
+    write_held_row  <= write_row;
+    write_held_data <= write_data;
     if (beat_in_packet && !beat_overflow) begin
       for (int c = 0; c < COLS; c++) begin
         if (row_complete) begin
@@ -312,50 +352,138 @@ module dzh_feed_line
   end
 
   // packet records
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      record_wr <= '0;
-      record_rd <= '0;
-      record_count <= '0;
-      record_ended <= '0;
-      record_cut <= '0;
-    end else begin
-      record_count <= record_count + (REC_W + 1)'(accept_new) - (REC_W + 1)'(done);
-      if (done) begin
-        record_rd <= record_rd + 1'b1;
-      end
-      if (accept_new) begin
-        record_wr <= record_wr + 1'b1;
-        record_ended[record_wr] <= beat_ends;
-        record_cut[record_wr] <= payload.cut || beat_overflow;
-      end else if (beat_ends) begin
-        record_ended[in_record] <= 1'b1;
-        record_cut[in_record]   <= payload.cut || beat_overflow;
+  logic in_verdict;
+  logic record_write;
+  logic [ROW_W:0] end_rows;
+  logic [ROW_W:0] done_rows;
+
+  always_comb begin
+    logic [OFS_W-1:0] end_len;
+    in_verdict = verdict.valid && verdict.port == in_rec.packet.port &&
+        verdict.frame_id == in_rec.packet.frame_id;
+
+    // the newest record moves to the RAM when the next packet is admitted
+    record_write = accept_new && (record_count > (REC_W + 1)'(done));
+    record_ram_wdata = in_rec;
+    if (in_verdict) begin
+      record_ram_wdata.packet.verdict_valid = 1'b1;
+      record_ram_wdata.packet.verdict_good  = verdict.good;
+    end
+    record_fetch_base = (rq_valid == '0 && !record_inflight) ? record_rd : record_fetch;
+    record_fetch_now = !record_write && (32'(rq_valid[0]) + 32'(rq_valid[1]) +
+                                         32'(record_inflight) < 2) &&
+        record_count > (REC_W + 1)'(1) && record_fetch_base != in_record;
+    record_ram_we = record_write;
+    record_ram_addr = record_write ? in_record : record_fetch_base;
+
+    end_len = beat_overflow ? in_base : in_new_end[OFS_W-1:0];
+    end_rows = (ROW_W + 1)'((OFS_W + 1)'(end_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
+    done_rows = (ROW_W + 1)'((OFS_W + 1)'(head_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
+  end
+
+  dzh_ram_sp #(
+      .DEPTH(PKT_RECORDS),
+      .WIDTH($bits(record_t))
+  ) u_record_ram (
+      .clk  (clk),
+      .en   (record_write || record_fetch_now),
+      .we   (record_ram_we),
+      .addr (record_ram_addr),
+      .wdata(record_ram_wdata),
+      .rdata(record_ram_rdata)
+  );
+
+  // record queue with the same order rules as the row queue
+  logic record_pop;
+  logic record_through;
+  logic [1:0] rq_kept;
+  logic [1:0] rq_valid_next;
+  logic [REC_W-1:0] rq_index_next[2];
+  record_t rq_data_next[2];
+
+  always_comb begin
+    record_pop = rq_valid[0] && rq_index[0] != record_rd + REC_W'(done);
+    record_through = record_write && !record_inflight && record_fetch_base == in_record &&
+        (32'(rq_valid[0]) + 32'(rq_valid[1]) - 32'(record_pop) < 2);
+    rq_kept = record_pop ? {1'b0, rq_valid[1]} : rq_valid;
+    rq_index_next[0] = record_pop ? rq_index[1] : rq_index[0];
+    rq_data_next[0] = record_pop ? rq_data[1] : rq_data[0];
+    rq_index_next[1] = rq_index[1];
+    rq_data_next[1] = rq_data[1];
+    rq_valid_next = rq_kept;
+    if (record_inflight) begin
+      rq_valid_next[rq_kept[0]] = 1'b1;
+      rq_index_next[rq_kept[0]] = record_inflight_index;
+      rq_data_next[rq_kept[0]] = record_ram_rdata;
+    end
+    if (record_through) begin
+      rq_valid_next[rq_kept[0]||record_inflight] = 1'b1;
+      rq_index_next[rq_kept[0]||record_inflight] = in_record;
+      rq_data_next[rq_kept[0]||record_inflight] = record_ram_wdata;
+    end
+
+    // a verdict that comes after the next packet has started still reaches a queued record
+    for (int i = 0; i < 2; i++) begin
+      if (verdict.valid && verdict.port == rq_data_next[i].packet.port &&
+          verdict.frame_id == rq_data_next[i].packet.frame_id) begin
+        rq_data_next[i].packet.verdict_valid = 1'b1;
+        rq_data_next[i].packet.verdict_good  = verdict.good;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [REC_W-1:0] index;
-    index = accept_new ? record_wr : in_record;
+    if (rst) begin
+      record_wr <= '0;
+      record_rd <= '0;
+      record_count <= '0;
+      in_record <= '0;
+      ended_rows <= '0;
+      rq_valid <= '0;
+      record_inflight <= 1'b0;
+      record_fetch <= '0;
+    end else begin
+      record_count <= record_count + (REC_W + 1)'(accept_new) - (REC_W + 1)'(done);
+      ended_rows <= ended_rows + (beat_ends ? end_rows : '0) - (done ? done_rows : '0);
+      if (done) begin
+        record_rd <= record_rd + 1'b1;
+      end
+      if (accept_new) begin
+        record_wr <= record_wr + 1'b1;
+        in_record <= record_wr;
+      end
+      rq_valid <= rq_valid_next;
+      record_inflight <= record_fetch_now;
+      if (record_fetch_now) begin
+        record_fetch <= record_fetch_base + 1'b1;
+      end else if (record_through) begin
+        record_fetch <= in_record + 1'b1;
+      end else begin
+        record_fetch <= record_fetch_base;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rq_index <= rq_index_next;
+    rq_data <= rq_data_next;
+    if (record_fetch_now) begin
+      record_inflight_index <= record_fetch_base;
+    end
     if (accept_new) begin
-      record_packet[record_wr] <= '{
-          port: payload.port,
-          frame_id: payload.frame_id,
-          rx_ts: rx_ts,
-          verdict_valid: 1'b0,
-          verdict_good: 1'b0,
-          overflow: 1'b0
-      };
-    end else if (verdict.valid && verdict.port == record_packet[in_record].port &&
-                 verdict.frame_id == record_packet[in_record].frame_id) begin
-      record_packet[in_record].verdict_valid <= 1'b1;
-      record_packet[in_record].verdict_good  <= verdict.good;
+      in_rec.packet <= incoming;
+      in_rec.cut <= 1'b0;
+    end else if (in_verdict) begin
+      in_rec.packet.verdict_valid <= 1'b1;
+      in_rec.packet.verdict_good  <= verdict.good;
     end
     if (beat_in_packet) begin
-      record_len[index] <= beat_overflow ? in_base : in_new_end[OFS_W-1:0];
+      in_rec.len <= beat_overflow ? in_base : in_new_end[OFS_W-1:0];
       if (beat_overflow) begin
-        record_packet[index].overflow <= 1'b1;
+        in_rec.packet.overflow <= 1'b1;
+      end
+      if (beat_ends) begin
+        in_rec.cut <= payload.cut || beat_overflow;
       end
     end
   end
@@ -367,11 +495,13 @@ module dzh_feed_line
       rd_row <= '0;
       fetch_row <= '0;
       inflight <= 1'b0;
-      queue_valid <= '0;
+      read_held <= 1'b0;
+      queue_count <= '0;
     end else begin
-      rd_ofs   <= rd_ofs_next;
-      rd_row   <= rd_row_next;
+      rd_ofs <= rd_ofs_next;
+      rd_row <= rd_row_next;
       inflight <= fetch_now;
+      read_held <= inflight;
       if (fetch_now) begin
         fetch_row <= fetch_base + 1'b1;
       end else if (write_through) begin
@@ -379,27 +509,18 @@ module dzh_feed_line
       end else begin
         fetch_row <= fetch_base;
       end
-
-      queue_valid <= queue_valid_next;
+      queue_count <= queue_count_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_queue) begin
-      queue_row[0]  <= queue_row[1];
-      queue_data[0] <= queue_data[1];
-    end
-    if (inflight) begin
-      queue_row[inflight_slot]  <= inflight_row;
-      queue_data[inflight_slot] <= row_t'(ram_rdata);
-    end
-    if (write_through) begin
-      queue_row[through_slot]  <= write_row;
-      queue_data[through_slot] <= write_data;
-    end
+    queue_row  <= queue_row_next;
+    queue_data <= queue_data_next;
     if (fetch_now) begin
       inflight_row <= fetch_base;
     end
+    read_held_row  <= inflight_row;
+    read_held_data <= row_t'(ram_rdata[inflight_row[ROW_W-1-:BANK_W]]);
   end
 
 endmodule

@@ -4,15 +4,21 @@ package dzh_feed_pkg;
   // line buffer geometry
   localparam int COLS = 32;
   localparam int COL_W = 5;
-  localparam int BUF_ROWS = 256;
-  localparam int ROW_W = 8;
-  localparam int PKT_RECORDS = 32;
-  localparam int REC_W = 5;
+  localparam int BUF_ROWS = 1024;
+  localparam int ROW_W = 10;
+  localparam int BANKS = 4;
+  localparam int BANK_ROWS = BUF_ROWS / BANKS;
+  localparam int QUEUE_ROWS = 4;
+  localparam int PKT_RECORDS = BUF_ROWS;
+  localparam int REC_W = ROW_W;
   localparam int MAX_PAYLOAD = 1536;
 
   // a packet starts only with one spare row beyond its largest size, so the write row never
   // closes up on the read row
   localparam int RESERVE_ROWS = MAX_PAYLOAD / COLS + 1;
+
+  // a waiting line counts as full while it still has room for the packet after a release
+  localparam int FULL_ROWS = BUF_ROWS - 2 * RESERVE_ROWS;
 
   // message positions are wider than payload offsets because a message end may lie past the
   // payload

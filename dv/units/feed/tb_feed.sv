@@ -50,6 +50,7 @@ module tb_feed;
   int errors = 0;
   bit verbose;
   int seed;
+  int verdict_delay = 0;
 
   // reference model state
   typedef struct {
@@ -362,6 +363,7 @@ module tb_feed;
     end
 
     repeat (frame_size != "" ? 1 : $urandom_range(1, 3)) q.push_back(idle_entry());
+    repeat (verdict_delay) q.push_back(idle_entry());
     e = idle_entry();
     e.verdict.valid = 1;
     e.verdict.good = p.good;
@@ -582,9 +584,9 @@ module tb_feed;
   always @(posedge clk) begin
     if (verbose && !rst && u_dut.head.valid) begin
       $display(
-          "@%0d head frame %0d lo %0d count %0d eop %0d take %0d done %0d q %b src %0d%0d rd_row %0d wr_row %0d stall %0d data %h",
+          "@%0d head frame %0d lo %0d count %0d eop %0d take %0d done %0d q %0d src %0d%0d rd_row %0d wr_row %0d stall %0d data %h",
           cycle, u_dut.head.packet.frame_id, u_dut.head.lo, u_dut.head.count, u_dut.head.eop,
-          u_dut.walk_take, u_dut.walk_done, u_dut.u_line_a.queue_valid, u_dut.u_line_a.from_queue,
+          u_dut.walk_take, u_dut.walk_done, u_dut.u_line_a.queue_count, u_dut.u_line_a.from_queue,
           u_dut.u_line_a.from_write, u_dut.u_line_a.rd_row, u_dut.u_line_a.write_row, msg.stall,
           u_dut.head.data);
     end
@@ -1216,6 +1218,384 @@ module tb_feed;
     if (value != 0) fail("CTRL not cleared by reset");
   endtask
 
+  // directed arbitration cases
+
+  function automatic packet sized_packet(longint unsigned seq, int count, int length);
+    packet p;
+    p = new();
+    p.good = 1;
+    p.cut = 0;
+    p.frame_id = frame_counter;
+    frame_counter = (frame_counter + 1) % 65536;
+    p.rx_ts = {$urandom(), $urandom()};
+    for (int i = 7; i >= 0; i--) p.data.push_back(seq[8*i+:8]);
+    p.data.push_back(count[15:8]);
+    p.data.push_back(count[7:0]);
+    p.data.push_back($urandom());
+    p.data.push_back($urandom());
+    for (int i = 0; i < count; i++) begin
+      int type_byte;
+      type_byte = $urandom_range(32, 255);
+      p.data.push_back(length[15:8]);
+      p.data.push_back(length[7:0]);
+      p.data.push_back(type_byte[7:0]);
+      for (int b = 3; b < length; b++) p.data.push_back($urandom());
+    end
+    return p;
+  endfunction
+
+  function automatic packet copy_packet(packet p);
+    packet q;
+    q = new();
+    q.data = p.data;
+    q.good = p.good;
+    q.cut = p.cut;
+    q.frame_id = frame_counter;
+    frame_counter = (frame_counter + 1) % 65536;
+    q.rx_ts = {$urandom(), $urandom()};
+    return q;
+  endfunction
+
+  function automatic packet full_packet(longint unsigned seq);
+    return sized_packet(seq, 127, 12);
+  endfunction
+
+  function automatic packet small_packet(longint unsigned seq);
+    return sized_packet(seq, 1, 6);
+  endfunction
+
+  function automatic packet big_packet(longint unsigned seq);
+    return sized_packet(seq, 91, 16);
+  endfunction
+
+  task automatic line_send(int line, packet p);
+    drive_t entries[$];
+    schedule(entries, p, (line == 0) ? PORT_A : PORT_B, 0);
+    foreach (entries[i]) begin
+      if (line == 0) drive_a.push_back(entries[i]);
+      else drive_b.push_back(entries[i]);
+    end
+  endtask
+
+  task automatic line_idle(int line, int cycles);
+    repeat (cycles) begin
+      if (line == 0) drive_a.push_back(idle_entry());
+      else drive_b.push_back(idle_entry());
+    end
+  endtask
+
+  // the model judges packets in the order given here, which each case makes certain by timing
+  task automatic expect_packet(int line, packet p);
+    int first_new;
+    first_new = exp_msgs.size();
+    model_packet(p);
+    for (int i = first_new; i < exp_msgs.size(); i++) begin
+      exp_msgs[i].port = (line == 0) ? PORT_A : PORT_B;
+    end
+  endtask
+
+  task automatic set_link(int line, bit up);
+    if (line == 0) line_a.link = '{block_lock: up, link_up: up, default: 0};
+    else line_b.link = '{block_lock: up, link_up: up, default: 0};
+  endtask
+
+  task automatic wait_status(int bit_index, int limit);
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      csr_read(venue_addr(8'(VENUE), FEED_STATUS), status);
+      polls++;
+    end while (!status[bit_index] && polls < limit);
+    if (!status[bit_index]) fail($sformatf("STATUS bit %0d never set", bit_index));
+  endtask
+
+  task automatic read_counter(logic [15:0] offset, output logic [31:0] value);
+    csr_read(venue_addr(8'(VENUE), offset), value);
+  endtask
+
+  // each case lists its steps first, so that the long model and driver tasks have one call site
+  typedef enum {
+    STEP_SEND,
+    STEP_EXPECT,
+    STEP_IDLE,
+    STEP_DUPLICATE,
+    STEP_WAITING,
+    STEP_LINK,
+    STEP_DRAIN,
+    STEP_NO_GAP,
+    STEP_VERDICT_DELAY
+  } step_e;
+
+  typedef struct {
+    step_e kind;
+    int    line;
+    packet p;
+    int    value;
+  } step_t;
+
+  step_t steps[$];
+
+  function automatic void step(step_e kind, int line = 0, packet p = null, int value = 0);
+    step_t s;
+    s.kind = kind;
+    s.line = line;
+    s.p = p;
+    s.value = value;
+    steps.push_back(s);
+  endfunction
+
+  function automatic void send_expect(int line, packet p);
+    step(STEP_SEND, line, p);
+    step(STEP_EXPECT, line, p);
+  endfunction
+
+  task automatic run_steps();
+    foreach (steps[i]) begin
+      case (steps[i].kind)
+        STEP_SEND: line_send(steps[i].line, steps[i].p);
+        STEP_EXPECT: expect_packet(steps[i].line, steps[i].p);
+        STEP_IDLE: line_idle(steps[i].line, steps[i].value);
+        STEP_DUPLICATE: bump("duplicates");
+        STEP_WAITING: wait_status(FEED_STATUS_WAITING_A_LSB, 200);
+        STEP_LINK: set_link(steps[i].line, steps[i].value != 0);
+        STEP_DRAIN: wait_drained(steps[i].value);
+        STEP_VERDICT_DELAY: verdict_delay = steps[i].value;
+        STEP_NO_GAP: begin
+          longint start;
+          logic [31:0] value;
+          start = cycle;
+          while (cycle < start + steps[i].value) begin
+            read_counter(FEED_GAPS, value);
+            if (value != 0)
+              fail($sformatf("gap raised %0d cycles into a hold of %0d", cycle - start,
+                             hold_cycles));
+            repeat (40) @(negedge clk);
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  task automatic run_directed_test();
+    string case_name;
+    longint unsigned seq;
+    packet p[$];
+    packet q[$];
+    int n;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    random_templates(0, 16);
+    write_tables();
+    commit_tables();
+    seq = {$urandom_range(0, 3), $urandom()} << 16;
+    set_expected(seq);
+    csr_write(venue_addr(8'(VENUE), FEED_HOLD), hold_cycles);
+    set_link(0, 1);
+    set_link(1, 1);
+    csr_write(venue_addr(8'(VENUE), FEED_CTRL), 32'h1);
+    model_enable = 1;
+
+    case (case_name)
+      // the top-level receive cases on line A alone with line B up and silent, where frames
+      // that never reach the feed leave ranges out and frames with a bad verdict cover them
+      "rx_pattern": begin
+        int kinds[12] = '{0, 1, 0, 4, 2, 0, 0, 0, 3, 3, 3, 0};
+        for (int r = 0; r < 4; r++) begin
+          foreach (kinds[k]) begin
+            packet x;
+            if (kinds[k] >= 3) begin
+              if (kinds[k] == 3) seq += 2;
+              step(STEP_IDLE, 0, null, 330);
+            end else begin
+              x = (kinds[k] == 2) ? sized_packet(seq, 47, 32) : sized_packet(seq, 2, 24);
+              x.good = kinds[k] == 0;
+              seq += (kinds[k] == 2) ? 47 : 2;
+              send_expect(0, x);
+              step(STEP_IDLE, 0, null, 320);
+            end
+          end
+        end
+      end
+
+      // two packets in a row wait above the expected number on the only busy line
+      "wait_twice": begin
+        send_expect(0, sized_packet(seq + 3, 3, 8));
+        send_expect(0, sized_packet(seq + 9, 3, 8));
+        send_expect(0, sized_packet(seq + 12, 3, 8));
+      end
+
+      // packets queue behind a waiting head until the other line fills the range, and then a
+      // range that neither line carries waits out the hold
+      "wait_queue": begin
+        for (int i = 0; i < 8; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        step(STEP_IDLE, 1, null, 150);
+        send_expect(1, copy_packet(p[0]));
+        for (int i = 1; i < 8; i++) begin
+          if (i != 4) send_expect(0, p[i]);
+        end
+      end
+
+      // both lines wait, and the lower first number goes with a gap only up to it
+      "wait_both": begin
+        for (int i = 0; i < 4; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        q.push_back(copy_packet(p[1]));
+        step(STEP_IDLE, 0, null, 40);
+        step(STEP_SEND, 0, p[2]);
+        step(STEP_SEND, 0, p[3]);
+        step(STEP_SEND, 1, q[0]);
+        step(STEP_EXPECT, 1, q[0]);
+        step(STEP_EXPECT, 0, p[2]);
+        step(STEP_EXPECT, 0, p[3]);
+      end
+
+      // the other line goes down while a packet waits, and its late copy of the range is a
+      // duplicate
+      "wait_down": begin
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        send_expect(0, p[1]);
+        step(STEP_WAITING);
+        step(STEP_LINK, 1, null, 0);
+        step(STEP_DRAIN, 0, null, 40);
+        send_expect(0, p[2]);
+        step(STEP_DRAIN, 0, null, 40);
+        step(STEP_LINK, 1, null, 1);
+        step(STEP_SEND, 1, copy_packet(p[0]));
+        step(STEP_DUPLICATE);
+      end
+
+      // the line of a waiting packet goes down, and the packet still passes once the other
+      // line fills the range below it
+      "own_down": begin
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        step(STEP_SEND, 0, p[1]);
+        step(STEP_WAITING);
+        step(STEP_LINK, 0, null, 0);
+        step(STEP_DRAIN, 0, null, 100);
+        send_expect(1, copy_packet(p[0]));
+        step(STEP_EXPECT, 0, p[1]);
+        step(STEP_DRAIN, 0, null, 40);
+        send_expect(1, p[2]);
+      end
+
+      // the hold expires with the other line up and silent
+      "wait_hold": begin
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        send_expect(0, p[1]);
+        send_expect(0, p[2]);
+        step(STEP_WAITING);
+        step(STEP_NO_GAP, 0, null, hold_cycles - 20);
+      end
+
+      // a waiting packet with a bad verdict is dropped without a gap, and the good copy and the
+      // range below it then pass in order
+      "wait_bad": begin
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        q.push_back(copy_packet(p[1]));
+        q[0].good = 0;
+        step(STEP_VERDICT_DELAY, 0, null, 30);
+        send_expect(0, q[0]);
+        step(STEP_VERDICT_DELAY, 0, null, 0);
+        foreach (p[i]) send_expect(0, p[i]);
+      end
+
+      // only line A is live, and a packet whose sequence number is corrupted waits for its own
+      // late verdict, which is bad, so the expected number never moves to it
+      "corrupt_seq": begin
+        packet bad;
+        step(STEP_LINK, 1, null, 0);
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        bad = sized_packet(seq + 3 + 40000, 3, 8);
+        bad.good = 0;
+        send_expect(0, p[0]);
+        step(STEP_VERDICT_DELAY, 0, null, 60);
+        send_expect(0, bad);
+        step(STEP_VERDICT_DELAY, 0, null, 0);
+        send_expect(0, p[1]);
+        send_expect(0, p[2]);
+      end
+
+      // line A leads by the lead bound at most, with the packet at its head waiting
+      "full_big_at", "full_big_over", "full_small_at", "full_small_over": begin
+        int held;
+        bit big;
+        big = case_name == "full_big_at" || case_name == "full_big_over";
+        held = big ? 19 : 925;
+        if (case_name == "full_big_over" || case_name == "full_small_over") held++;
+        for (int i = 0; i <= held; i++) begin
+          p.push_back(big ? full_packet(seq) : small_packet(seq));
+          seq += big ? 127 : 1;
+        end
+        q.push_back(copy_packet(p[0]));
+        if (held == 19 || held == 925) step(STEP_EXPECT, 1, q[0]);
+        for (int i = 1; i <= held; i++) send_expect(0, p[i]);
+        step(STEP_DRAIN, 0, null, 200);
+        step(STEP_SEND, 1, q[0]);
+        if (held != 19 && held != 925) step(STEP_DUPLICATE);
+      end
+
+      // B leads A by many small packets, A loses some of them, and A carries on alone once B
+      // falls silent
+      "b_leads": begin
+        for (int i = 0; i < 100; i++) begin
+          p.push_back(small_packet(seq));
+          q.push_back(copy_packet(p[i]));
+          seq += 1;
+        end
+        step(STEP_IDLE, 0, null, 600);
+        for (int i = 0; i < 100; i++) begin
+          if (i < 80) send_expect(1, q[i]);
+          else step(STEP_EXPECT, 0, p[i]);
+          if (i >= 50 && i < 60) begin
+            step(STEP_IDLE, 0, null, 12);
+          end else begin
+            step(STEP_SEND, 0, p[i]);
+            if (i < 80) step(STEP_DUPLICATE);
+          end
+        end
+      end
+
+      // line B lags by eight frames at 25G, and the packets that line A holds behind its gap
+      // drain once B fills it
+      "lag_25g": begin
+        n = packets;
+        for (int i = 0; i < n; i++) begin
+          p.push_back(big_packet(seq));
+          q.push_back(copy_packet(p[i]));
+          seq += 91;
+        end
+        step(STEP_IDLE, 1, null, 8 * 153);
+        for (int i = 0; i < n; i++) begin
+          if (i == 10) begin
+            step(STEP_IDLE, 0, null, 153);
+            step(STEP_EXPECT, 1, q[i]);
+          end else begin
+            send_expect(0, p[i]);
+            step(STEP_DUPLICATE);
+          end
+          step(STEP_SEND, 1, q[i]);
+        end
+      end
+
+      default: fail($sformatf("unknown case '%s'", case_name));
+    endcase
+    run_steps();
+
+    // cases that end on a waiting packet wait out the hold, and a full line takes a while to
+    // drain
+    wait_drained((case_name inside {"rx_pattern", "wait_twice", "wait_queue", "wait_hold"}) ?
+                 hold_cycles + 200 : 200);
+    n = 0;
+    while (exp_msgs.size() != 0 && n < 20000) begin
+      @(negedge clk);
+      n++;
+    end
+    wait_drained(200);
+    if (exp_msgs.size() != 0) fail($sformatf("%0d messages never shown", exp_msgs.size()));
+    if (exp_events.size() != 0) fail($sformatf("%0d events never raised", exp_events.size()));
+    check_counters();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     verbose = $test$plusargs("verbose");
@@ -1264,6 +1644,7 @@ module tb_feed;
 
     if (test_name == "regs") run_register_test();
     else if (test_name == "ab") run_ab_test();
+    else if (test_name == "directed") run_directed_test();
     else run_traffic_test();
 
     if (latency_max != 0) begin

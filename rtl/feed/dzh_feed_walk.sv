@@ -160,8 +160,7 @@ module dzh_feed_walk
   logic missing;
   logic any_malformed;
   logic jump_expected;
-  logic [IDX_W-1:0] bad_index;
-  logic [IDX_W-1:0] bad_from;
+  logic [1:0] bad_pick;
   logic [IDX_W-1:0] index_after;
 
   // open message positions against the beat, from registers and the beat start only
@@ -275,8 +274,27 @@ module dzh_feed_walk
     any_malformed = (starting && malformed_start) ||
         (!head.cut && (end_bad_new || end_bad_old || missing));
     jump_expected = (at_end && !head.cut) || (starting && malformed_start);
-    bad_index = end_bad_old ? open_index : (missing ? index_after : walk_index);
-    bad_from = (bad_index > walk_skip) ? bad_index : walk_skip;
+    bad_pick = end_bad_old ? 2'd2 : (missing && starting) ? 2'd1 : 2'd0;
+  end
+
+  // The malformed range is worked out for each message the fault can lie in, and the walk
+  // result only picks one, which keeps the sequence adders off the template lookup path.
+  logic [2:0][IDX_W-1:0] bad_candidate;
+  logic [2:0][SEQ_W-1:0] bad_first;
+  logic [2:0][IDX_W-1:0] bad_count;
+  logic [2:0] bad_inside;
+
+  always_comb begin
+    bad_candidate[0] = walk_index;
+    bad_candidate[1] = walk_index + 1'b1;
+    bad_candidate[2] = open_index;
+    for (int k = 0; k < 3; k++) begin
+      logic [IDX_W-1:0] from;
+      from = (bad_candidate[k] > walk_skip) ? bad_candidate[k] : walk_skip;
+      bad_first[k] = walk_packet_seq + SEQ_W'(from);
+      bad_count[k] = walk_count - from;
+      bad_inside[k] = from < walk_count;
+    end
   end
 
   // queue and counters
@@ -317,11 +335,11 @@ module dzh_feed_walk
     gap_event.count = (gap_size[SEQ_W-1:32] != '0) ? '1 : gap_size[31:0];
 
     malformed_event = '0;
-    malformed_event.valid = run && any_malformed && bad_from < walk_count;
+    malformed_event.valid = run && any_malformed && bad_inside[bad_pick];
     malformed_event.kind = FEV_MALFORMED;
     malformed_event.venue = VENUE_W'(VENUE);
-    malformed_event.first_seq = walk_packet_seq + SEQ_W'(bad_from);
-    malformed_event.count = 32'(walk_count - bad_from);
+    malformed_event.first_seq = bad_first[bad_pick];
+    malformed_event.count = 32'(bad_count[bad_pick]);
 
     tainted_event = '0;
     tainted_event.valid = owe_verdict && head.packet.verdict_valid && !head.packet.verdict_good;

@@ -52,7 +52,6 @@ module dzh_pcs_tx
   assign tx.end_aborted[PORT]  = end_aborted;
 
   // registers
-  // registers
   localparam logic [15:0] ADDR_RX_CTRL = port_addr(8'(PORT), PCS_RX_CTRL);
   localparam logic [15:0] ADDR_STATUS = port_addr(8'(PORT), PCS_TX_STATUS);
   localparam logic [15:0] ADDR_FRAMES = port_addr(8'(PORT), PCS_TX_FRAMES);

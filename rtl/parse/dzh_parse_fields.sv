@@ -80,6 +80,22 @@ module dzh_parse_fields
     end
   end
 
+  // lane positions against each possible l3, ready before the tags are decoded
+  logic [LANES-1:0][2:0][POS_W-1:0] from_each_l3;
+  logic [LANES-1:0][2:0]            past_each_l3;
+  logic [      2:0]                 l3_choice;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      from_each_l3[lane][0] = near_position[lane] - L3_PLAIN;
+      from_each_l3[lane][1] = near_position[lane] - L3_ONE_TAG;
+      from_each_l3[lane][2] = near_position[lane] - L3_TWO_TAGS;
+      past_each_l3[lane][0] = near_position[lane] >= L3_PLAIN;
+      past_each_l3[lane][1] = near_position[lane] >= L3_ONE_TAG;
+      past_each_l3[lane][2] = near_position[lane] >= L3_TWO_TAGS;
+    end
+  end
+
   // ipv4 header, relative to l3
   always_comb begin
     next = fresh ? '0 : held;
@@ -87,19 +103,25 @@ module dzh_parse_fields
     next.received = received;
 
     if (!is_vlan(outer_next)) begin
+      l3_choice = 3'b001;
       next.l3 = L3_PLAIN;
       next.ethertype = outer_next;
     end else if (!is_vlan(middle_next)) begin
+      l3_choice = 3'b010;
       next.l3 = L3_ONE_TAG;
       next.ethertype = middle_next;
     end else begin
+      l3_choice = 3'b100;
       next.l3 = L3_TWO_TAGS;
       next.ethertype = inner_next;
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
-      from_l3[lane] = near_position[lane] - next.l3;
-      past_l3[lane] = near[lane] && near_position[lane] >= next.l3;
+      from_l3[lane] = '0;
+      for (int k = 0; k < 3; k++) begin
+        from_l3[lane] = from_l3[lane] | ({POS_W{l3_choice[k]}} & from_each_l3[lane][k]);
+      end
+      past_l3[lane] = near[lane] && |(l3_choice & past_each_l3[lane]);
       if (past_l3[lane]) begin
         case (from_l3[lane])
           7'd0: next.ver_ihl = beat.data[lane];
@@ -162,21 +184,32 @@ module dzh_parse_fields
     end
   end
 
-  // checksum bytes of the beat, split by offset parity
+  // checksum bytes of the beat, split by offset parity and added as a tree
+  localparam int HALF = LANES / 2;
+
   logic [SUM_W-1:0] sum_even_lanes;
   logic [SUM_W-1:0] sum_odd_lanes;
 
-  always_comb begin
-    sum_even_lanes = '0;
-    sum_odd_lanes  = '0;
-    for (int lane = 0; lane < LANES; lane += 2) begin
-      if (in_header[lane]) begin
-        sum_even_lanes = sum_even_lanes + SUM_W'(beat.data[lane]);
-      end
-      if (in_header[lane+1]) begin
-        sum_odd_lanes = sum_odd_lanes + SUM_W'(beat.data[lane+1]);
+  function automatic logic [SUM_W-1:0] tree_sum(logic [HALF-1:0][SUM_W-1:0] terms);
+    logic [HALF-1:0][SUM_W-1:0] level;
+    level = terms;
+    for (int width = HALF; width > 1; width = width / 2) begin
+      for (int t = 0; t < width / 2; t++) begin
+        level[t] = level[2*t] + level[2*t+1];
       end
     end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    logic [HALF-1:0][SUM_W-1:0] even_terms;
+    logic [HALF-1:0][SUM_W-1:0] odd_terms;
+    for (int pair = 0; pair < HALF; pair++) begin
+      even_terms[pair] = in_header[2*pair] ? SUM_W'(beat.data[2*pair]) : '0;
+      odd_terms[pair]  = in_header[2*pair+1] ? SUM_W'(beat.data[2*pair+1]) : '0;
+    end
+    sum_even_lanes = tree_sum(even_terms);
+    sum_odd_lanes  = tree_sum(odd_terms);
   end
 
   always_ff @(posedge clk) begin

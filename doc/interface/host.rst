@@ -83,6 +83,13 @@ its registers. Counters are 32 bits wide, wrap, and are cleared only by core_rst
 VERSION, BUILD, TBL_STATUS or a counter, or to an offset of the block that holds no register,
 is answered with SLVERR and changes nothing. TBL_CMD reads as zero.
 
+A reference model that sees the streams and their handshakes can predict LOG_RECORDS,
+LOG_CREDITS, TXI_FRAMES, REJ_RECORDS, EVT_RECORDS and SLOW_FRAMES, and all of the counters while
+no receive queue fills. It cannot predict REJ_LOST, EVT_MERGED, EVT_LOST and SLOW_DROPPED once a
+queue fills, and REJ_RECORDS, EVT_RECORDS and SLOW_FRAMES then follow them. Whether a record or
+frame finds room depends on the cycle in which its queue's RAM frees a place, which is decided by
+the write priority of the RAM and by the exact cycles of tready, not by the order of the data.
+
 BUILD is taken from the build parameters: VENUES = NUM_VENUES, ORDER_PORTS = NUM_ORDER_PORTS,
 SESSIONS = NUM_SESSIONS, and RATE_25G is 1 in the large build and 0 in the small build.
 
@@ -160,6 +167,17 @@ hostq.log_credit is high for one cycle in the cycle after the handshake on m_axi
 last beat of a status record, which returns the order's space to risk. At most one credit is
 returned per cycle. LOG_RECORDS counts the records sent on m_axis_log and LOG_CREDITS the
 credits returned.
+
+Order records are made by dzh_ord_log in dzh_ord. In any cycle it moves the oldest ended order
+of every order port from the port's hold into a backlog of eight orders for that port, and it
+sends the records from the backlogs one order at a time, taking the ports in turn, with a beat in
+every cycle while an order waits. With the port's own hold of eight, every order port has room
+for all LOG_ORDERS orders that risk can have reserved, so an order start never waits for the
+log. The log carries one order every seven cycles, 46 million orders per second at
+322.265625 MHz. Order ports that start orders faster than that, such as two 25G ports sending
+minimum-length orders back to back, use up the reservations, and risk then refuses decisions with
+REJ_LOG until status records have left m_axis_log. The rate at which the host drains the log
+stream therefore bounds the order rate through the reservation, and never stalls a start.
 
 The buffer is one single-port RAM of 64 rows of two beats. Incoming beats are paired and written
 a row at a time, and every record starts a new row, so a record of b beats takes ceil(b / 2) rows

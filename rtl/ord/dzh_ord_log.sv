@@ -13,7 +13,54 @@ module dzh_ord_log
 );
 
   localparam int LAST_BEAT = 6;
+  // with the port's hold this gives every order port room for all LOG_ORDERS orders that risk
+  // can have reserved, so a port never waits for the beats of another port's orders
+  localparam int BACKLOG_DEPTH = 8;
+  localparam int BACKLOG_AW = $clog2(BACKLOG_DEPTH);
 
+  typedef struct packed {
+    hold_entry_t    entry;
+    dzh_tx_status_e status;
+  } queued_t;
+
+  // one queue per order port, filled from its hold in any cycle
+  queued_t [NUM_ORDER_PORTS-1:0]               queue_front;
+  logic    [NUM_ORDER_PORTS-1:0][BACKLOG_AW-1:0] queue_head;
+  logic    [NUM_ORDER_PORTS-1:0][BACKLOG_AW-1:0] queue_tail;
+  logic    [NUM_ORDER_PORTS-1:0][  BACKLOG_AW:0] queue_count;
+  logic    [NUM_ORDER_PORTS-1:0]               queue_room;
+  logic    [NUM_ORDER_PORTS-1:0]               queue_ready;
+  logic    [NUM_ORDER_PORTS-1:0]               queue_take;
+
+  for (genvar p = 0; p < NUM_ORDER_PORTS; p++) begin : g_queue
+    queued_t queue[BACKLOG_DEPTH];
+
+    assign queue_room[p]  = queue_count[p] != (BACKLOG_AW + 1)'(BACKLOG_DEPTH);
+    assign queue_ready[p] = queue_count[p] != '0;
+    assign pop[p]         = ready[p] && queue_room[p];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        queue_head[p]  <= '0;
+        queue_tail[p]  <= '0;
+        queue_count[p] <= '0;
+      end else begin
+        queue_head[p] <= queue_head[p] + BACKLOG_AW'(queue_take[p]);
+        queue_tail[p] <= queue_tail[p] + BACKLOG_AW'(pop[p]);
+        queue_count[p] <= queue_count[p] + (BACKLOG_AW + 1)'(pop[p]) - (BACKLOG_AW + 1)'(queue_take[p]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop[p]) begin
+        queue[queue_tail[p]] <= '{entry: entry[p], status: status[p]};
+      end
+    end
+
+    assign queue_front[p] = queue[queue_head[p]];
+  end
+
+  // records leave one beat per cycle, ports taken in turn
   logic                              busy;
   logic           [             2:0] beat;
   hold_entry_t                       record;
@@ -24,12 +71,11 @@ module dzh_ord_log
   logic                              any;
   logic                              take;
 
-  // round robin from the port after the last one served
   always_comb begin
     any  = 1'b0;
     pick = '0;
     for (int k = NUM_ORDER_PORTS - 1; k >= 0; k--) begin
-      if (ready[(int'(turn)+k)%NUM_ORDER_PORTS]) begin
+      if (queue_ready[(int'(turn)+k)%NUM_ORDER_PORTS]) begin
         any  = 1'b1;
         pick = ORDER_PORT_W'((int'(turn) + k) % NUM_ORDER_PORTS);
       end
@@ -39,9 +85,9 @@ module dzh_ord_log
   assign take = any && (!busy || beat == 3'(LAST_BEAT));
 
   always_comb begin
-    pop = '0;
+    queue_take = '0;
     if (take) begin
-      pop[pick] = 1'b1;
+      queue_take[pick] = 1'b1;
     end
   end
 
@@ -65,8 +111,8 @@ module dzh_ord_log
 
   always_ff @(posedge clk) begin
     if (take) begin
-      record <= entry[pick];
-      record_status <= status[pick];
+      record <= queue_front[pick].entry;
+      record_status <= queue_front[pick].status;
       record_port <= PORT_W'(NUM_FEED_PORTS + 32'(pick));
     end
   end

@@ -290,6 +290,10 @@ package dzh_ref_pkg;
     bit check_rooms;
     int queue_room[NUM_SESSIONS];
     int log_room;
+    bit port_down[NUM_ORDER_PORTS];
+    bit session_down[NUM_SESSIONS];
+    bit check_window;
+    longint window_used[NUM_SESSIONS];
 
     // ord
     session_t sessions[NUM_SESSIONS];
@@ -796,6 +800,14 @@ package dzh_ref_pkg;
         reject(REJ_SESSION_KILL, venue, session, msg_seq, instr);
         return;
       end
+      if (session_down[session]) begin
+        reject(REJ_SESSION_DOWN, venue, session, msg_seq, instr);
+        return;
+      end
+      if (port_down[rs.port]) begin
+        reject(REJ_LINK, venue, session, msg_seq, instr);
+        return;
+      end
       if (qty == 0 || qty > limit.max_qty) begin
         reject(REJ_QTY, venue, session, msg_seq, instr);
         return;
@@ -830,6 +842,10 @@ package dzh_ref_pkg;
         reject(REJ_TOKENS, venue, session, msg_seq, instr);
         return;
       end
+      if (check_window && window_used[session] + rs.order_bytes > longint'(sessions[session].peer_wnd)) begin
+        reject(REJ_WINDOW, venue, session, msg_seq, instr);
+        return;
+      end
       if (check_rooms && queue_room[session] == 0) begin
         reject(REJ_QUEUE, venue, session, msg_seq, instr);
         return;
@@ -845,6 +861,7 @@ package dzh_ref_pkg;
       state.notional += notional_add;
       risk_instr[venue][instr] = state;
       risk_sess[session].tokens--;
+      window_used[session] += rs.order_bytes;
       queue_room[session]--;
       log_room--;
 
@@ -883,6 +900,41 @@ package dzh_ref_pkg;
             qty
         );
       all_orders.push_back(order);
+    endfunction
+
+    // host frame reservation, in trigger order with the decisions around it
+    function automatic bit host_reserve(int session, int bytes);
+      if (session_down[session] || port_down[risk_sess[session].port]) return 0;
+      if (check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd))
+        return 0;
+      window_used[session] += bytes;
+      return 1;
+    endfunction
+
+    function automatic void adjust_session(int session, bit tokens_set, int tokens, int released);
+      if (tokens_set) risk_sess[session].tokens = tokens;
+      window_used[session] -= released;
+    endfunction
+
+    function automatic void adjust_instr(int venue, int instr, int pos_op,
+                                         logic signed [31:0] position, int notional_op,
+                                         logic [63:0] notional, bit ref_set,
+                                         logic signed [31:0] ref_px, bit profile_set,
+                                         logic [7:0] profile);
+      risk_instr_t state = get_risk(venue, instr);
+      if (pos_op == 1) state.position = position;
+      else if (pos_op == 2) state.position += position;
+      if (notional_op == 1) state.notional = notional;
+      else if (notional_op == 2) state.notional += notional;
+      if (ref_set) state.ref_px = ref_px;
+      if (profile_set) state.profile = profile;
+      risk_instr[venue][instr] = state;
+    endfunction
+
+    // a session table write reloads the TCP state and clears the down flag
+    function automatic void session_reload(int session);
+      session_down[session] = 0;
+      window_used[session]  = 0;
     endfunction
 
     function automatic int payload_length(template_t t);

@@ -1,0 +1,983 @@
+`ifndef DZH_BUILD_SMALL
+// feed frames built in place, trades of message type 3
+logic [63:0] venue_seq[NUM_VENUES];
+int large_instruments = 64;
+int trade_qty_cap[NUM_VENUES][int];
+
+function automatic bytes_t trade_message(logic [31:0] key, logic signed [31:0] price,
+                                         logic [31:0] qty);
+  bytes_t m;
+  repeat (16) m.push_back(8'h00);
+  put_be(m, 0, 2, 16);
+  m[2] = 8'd3;
+  put_be(m, 3, 4, key);
+  put_be(m, 7, 4, 64'(price));
+  put_be(m, 11, 4, qty);
+  return m;
+endfunction
+
+// type 5 reads its key last, type 6 first, type 7 is disabled
+function automatic bytes_t late_key_message(logic [31:0] key);
+  bytes_t m;
+  repeat (20) m.push_back(8'($urandom));
+  put_be(m, 0, 2, 20);
+  m[2] = 8'd5;
+  for (int i = 0; i < 4; i++) m[16+i] = key[8*i+:8];
+  return m;
+endfunction
+
+function automatic bytes_t early_key_message(logic [31:0] key);
+  bytes_t m;
+  repeat (16) m.push_back(8'($urandom));
+  put_be(m, 0, 2, 16);
+  m[2] = 8'd6;
+  put_be(m, 3, 4, key);
+  return m;
+endfunction
+
+function automatic bytes_t filler_message(int length);
+  bytes_t m;
+  repeat (length) m.push_back(8'($urandom));
+  put_be(m, 0, 2, 64'(length));
+  m[2] = 8'd7;
+  return m;
+endfunction
+
+// Ethernet, IPv4 and UDP to the group of a line, with the FCS
+function automatic tb_frame feed_frame(int line, logic [63:0] seq, int count, bytes_t body);
+  tb_frame frame = new();
+  bytes_t f;
+  int ip_length = 20 + 8 + 12 + body.size();
+  repeat (42) f.push_back(8'h00);
+  f[0] = 8'h01;
+  f[2] = 8'h5e;
+  f[3] = 8'h0a;
+  f[4] = 8'h01;
+  f[5] = 8'(8'h01 + line);
+  f[6] = 8'h02;
+  f[8] = 8'h5e;
+  f[9] = 8'h10;
+  f[11] = 8'h01;
+  put_be(f, 12, 2, 16'h0800);
+  f[14] = 8'h45;
+  put_be(f, 16, 2, 64'(ip_length));
+  put_be(f, 18, 2, 64'($urandom_range(65535)));
+  f[22] = 8'd8;
+  f[23] = 8'd17;
+  put_be(f, 26, 4, 32'h0a010001 + 32'(line));
+  put_be(f, 30, 4, 32'hef0a0101 + 32'(line));
+  put_be(f, 24, 2, 64'(~ones_sum(f, 14, 20)));
+  put_be(f, 34, 2, 64'(40000 + line));
+  put_be(f, 36, 2, 64'(30001 + line));
+  put_be(f, 38, 2, 64'(ip_length - 20));
+  for (int i = 0; i < 8; i++) f.push_back(seq[8*(7-i)+:8]);
+  f.push_back(8'(count >> 8));
+  f.push_back(8'(count));
+  f.push_back(8'h00);
+  f.push_back(8'h00);
+  foreach (body[i]) f.push_back(body[i]);
+  while (f.size() < 60) f.push_back(8'h00);
+  frame.data = with_fcs(f);
+  return frame;
+endfunction
+
+function automatic int frame_cycles(tb_frame frame, int port);
+  return (frame.data.size() + 24) / (rate_25g[port] ? 10 : 4) + 4;
+endfunction
+
+// a packet of the venue's next numbers on one line
+function automatic tb_frame next_packet(int venue, int line, int count, bytes_t body);
+  tb_frame frame = feed_frame(line, venue_seq[venue], count, body);
+  venue_seq[venue] += 64'(count);
+  return frame;
+endfunction
+
+task automatic wait_frame_done(input tb_frame frame);
+  while (frame.byte_time.size() < frame.data.size()) @(posedge core_clk);
+  repeat (2) @(posedge core_clk);
+endtask
+
+// every feed frame taken, every predicted order and host frame sent
+task automatic wait_settled(input int cycles = 200);
+  int idle = 0;
+  int guard = 0;
+  while (idle < cycles && guard < 100000) begin
+    bit busy = 0;
+    @(posedge core_clk);
+    guard++;
+    for (int p = 0; p < NUM_PORTS; p++) if (rx_queue[p].size() > 0 || tx_frames[p].size() > 0) busy = 1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      foreach (model.orders[s][i])
+      if (!(model.orders[s][i].mode == MODE_ABORTABLE && !model.orders[s][i].trig_good)) busy = 1;
+      if (host_expect[s].size() > 0) busy = 1;
+    end
+    idle = busy ? 0 : idle + 1;
+  end
+  if (guard >= 100000) tb_error("traffic did not settle");
+endtask
+
+// risk programming with the model
+task automatic adjust_tokens(input int session, input int tokens);
+  logic [255:0] entry = '0;
+  entry[15:0] = 16'(tokens);
+  entry[16] = 1'b1;
+  tbl_write(TBL_RISK_ADJUST, 32'h8000 | session, entry);
+  model.adjust_session(session, 1, tokens, 0);
+endtask
+
+task automatic adjust_instrument(input int venue, input int instr, input int pos_op,
+                                 input logic signed [31:0] position, input int notional_op,
+                                 input logic [63:0] notional, input bit ref_set,
+                                 input logic signed [31:0] ref_px, input bit profile_set,
+                                 input logic [7:0] profile);
+  logic [255:0] entry = '0;
+  entry[31:0] = position;
+  entry[95:32] = notional;
+  entry[127:96] = ref_px;
+  entry[135:128] = profile;
+  entry[137:136] = 2'(pos_op);
+  entry[139:138] = 2'(notional_op);
+  entry[140] = ref_set;
+  entry[141] = profile_set;
+  tbl_write(TBL_RISK_ADJUST, venue * 16384 + instr, entry);
+  model.adjust_instr(venue, instr, pos_op, position, notional_op, notional, ref_set, ref_px,
+                     profile_set, profile);
+endtask
+
+task automatic set_kill(input bit kill);
+  reg_write(RISK_CTRL, {31'd0, kill});
+  model.global_kill = kill;
+endtask
+
+task automatic rewrite_risk_session(input int session, input bit enable, input bit kill);
+  risk_session_t rs = model.risk_sess[session];
+  rs.enable = enable;
+  rs.kill = kill;
+  prog_risk_session(session, rs);
+endtask
+
+// a rule per instrument that fires on every trade and takes its price and quantity
+task automatic trade_rule(input int venue, input int index, input int session, input bit side,
+                          input int qty_cap);
+  rule_t rule = empty_rule();
+  rule.enable = 1;
+  rule.type_mask = 32'h1 << 3;
+  rule.session = session;
+  rule.side = side;
+  rule.price_src = 1;
+  rule.price_ofs = 0;
+  rule.qty_src = 2;
+  rule.qty = 24'(qty_cap);
+  prog_rule(venue, index, rule);
+endtask
+
+task automatic set_port_rate(input int port, input bit fast);
+  reg_write(port_addr(8'(port), PCS_RX_CTRL), {31'd0, fast});
+  rate_25g[port] = fast;
+endtask
+
+// both venues with the trade types, instruments, filters and the scoreboard
+task automatic setup_large(input int instruments);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    load_types(v);
+    add_instruments(v, instruments);
+  end
+  for (int p = 0; p < NUM_FEED_PORTS; p++)
+    prog_filter(p, 0, p % 2 ? 32'hef0a0102 : 32'hef0a0101, p % 2 ? 16'd30002 : 16'd30001);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    feed_start(v, 64'd1);
+    venue_seq[v] = 64'd1;
+  end
+  fork
+    scoreboard();
+  join_none
+endtask
+
+// risk state read back against the model
+task automatic check_risk_state(input int instruments);
+  logic [255:0] entry;
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < instruments; i++) begin
+    risk_instr_t state = model.get_risk(v, i);
+    tbl_read(TBL_RISK_INSTR, v * 16384 + i, entry);
+    if (entry[31:0] !== state.position || entry[95:32] !== state.notional ||
+        entry[127:96] !== state.ref_px || entry[135:128] !== state.profile)
+      tb_error($sformatf(
+               "venue %0d instrument %0d: position %0d notional %0d ref %0d profile %0d, expected %0d %0d %0d %0d",
+               v,
+               i,
+               $signed(entry[31:0]),
+               entry[95:32],
+               $signed(entry[127:96]),
+               entry[135:128],
+               state.position,
+               state.notional,
+               state.ref_px,
+               state.profile
+               ));
+  end
+  for (int s = 0; s < NUM_SESSIONS; s++) begin
+    risk_session_t rs = model.risk_sess[s];
+    tbl_read(TBL_RISK_SESSION, s, entry);
+    if (entry[0] !== rs.enable || entry[1] !== rs.kill || entry[2] !== rs.mode ||
+        entry[4] !== 1'(rs.port) || entry[27:16] !== 12'(rs.order_bytes) ||
+        entry[47:32] !== 16'(rs.depth) || entry[95:80] !== 16'(rs.tokens) ||
+        entry[115:96] !== 20'd0 || entry[118:116] !== 3'd4)
+      tb_error($sformatf(
+               "risk session %0d: entry %h, expected enable %0d kill %0d mode %0d port %0d bytes %0d depth %0d tokens %0d, nothing pending, queue room 4",
+               s,
+               entry[127:0],
+               rs.enable,
+               rs.kill,
+               rs.mode,
+               rs.port,
+               rs.order_bytes,
+               rs.depth,
+               rs.tokens
+               ));
+  end
+endtask
+
+// an RST from the exchange closes the session on its order port
+task automatic send_peer_reset(input int session);
+  session_t sess = model.sessions[session];
+  bytes_t d;
+  logic [31:0] pseudo;
+  tb_frame frame;
+  repeat (54) d.push_back(8'h00);
+  for (int i = 0; i < 6; i++) begin
+    d[i]   = model.templates[session].frame[6+i];
+    d[6+i] = model.templates[session].frame[i];
+  end
+  put_be(d, 12, 2, 16'h0800);
+  d[14] = 8'h45;
+  put_be(d, 16, 2, 40);
+  d[22] = 8'd64;
+  d[23] = 8'd6;
+  put_be(d, 26, 4, sess.remote_ip);
+  put_be(d, 30, 4, sess.local_ip);
+  put_be(d, 24, 2, 64'(~ones_sum(d, 14, 20)));
+  put_be(d, 34, 2, sess.remote_port);
+  put_be(d, 36, 2, sess.local_port);
+  put_be(d, 38, 4, 64'($urandom));
+  put_be(d, 42, 4, model.snd_nxt[session]);
+  d[46] = 8'h50;
+  d[47] = 8'h04;
+  pseudo = 32'(ones_sum(d, 26, 8)) + 32'd6 + 32'd20;
+  put_be(d, 50, 2, 64'(~ones_sum(d, 34, 20, pseudo)));
+  while (d.size() < 60) d.push_back(8'h00);
+  frame = make_frame(with_fcs(d));
+  send_frame(NUM_FEED_PORTS + sess.port, frame);
+  wait_frame_done(frame);
+  repeat (20) @(posedge core_clk);
+  model.session_down[session] = 1;
+endtask
+
+// the host writes the session entry again, going on from the last sequence number sent
+task automatic reopen_session(input int session);
+  session_t sess = model.sessions[session];
+  sess.iss = model.snd_nxt[session];
+  prog_session(session, sess);
+  model.session_reload(session);
+  foreach (peer_sessions[i])
+  if (peer_sessions[i].local_port == sess.local_port &&
+        peer_sessions[i].local_ip == sess.local_ip) begin
+    peer_sessions[i].next_seq   = sess.iss;
+    peer_sessions[i].right_edge = sess.iss + sess.peer_wnd;
+  end
+endtask
+
+task automatic cover_rejects(input int reasons[$]);
+  foreach (reasons[i])
+  if (model.reject_count[reasons[i]] == 0)
+    tb_error($sformatf("no decision was rejected with reason %0d", reasons[i]));
+endtask
+
+// Random trading on both venues. Frames of the two venues alternate with room between them,
+// so the model's frame-end order is the trigger order. Host actions come between frames.
+task automatic test_large_random();
+  int slots;
+  int host_actions = 0;
+  int frames_sent = 0;
+  int gap_packets = 0;
+  start_up();
+  if (!$value$plusargs("slots=%d", slots)) slots = 500;
+  peer_ack_enable = 0;
+  model.check_window = 1;
+  setup_large(large_instruments);
+
+  // sessions of both modes on both ports, some with small windows or few tokens
+  for (int s = 0; s < NUM_SESSIONS; s++) begin
+    int window = (s % 4 == 3) ? 24 * $urandom_range(40, 15) + $urandom_range(23) : 1000000;
+    int tokens = (s % 3 == 1) ? $urandom_range(60, 10) : 65535;
+    setup_session(s, s % NUM_ORDER_PORTS, (s / 2) % 2 ? MODE_ABORTABLE : MODE_IMMEDIATE,
+                  window, 5, tokens);
+  end
+
+  // limit profiles, instrument state and one rule per instrument
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    for (int profile = 1; profile < 4; profile++) begin
+      limit_t limit = wide_limit();
+      limit.max_long = $urandom_range(3000, 200);
+      limit.max_short = $urandom_range(3000, 200);
+      limit.max_qty = $urandom_range(450, 50);
+      limit.max_notional = 64'($urandom_range(80000000, 2000000));
+      limit.collar = $urandom_range(3000, 50);
+      prog_limit(v, profile, limit);
+    end
+    for (int i = 0; i < large_instruments; i++) begin
+      risk_instr_t state;
+      state.position = $urandom_range(1000) - 500;
+      state.notional = 64'($urandom_range(1000000));
+      state.ref_px = 10000;
+      state.profile = 8'($urandom_range(3));
+      prog_risk_instr(v, i, state);
+      trade_rule(v, i, $urandom_range(NUM_SESSIONS - 1), 1'($urandom_range(1)),
+                 $urandom_range(500, 1));
+    end
+  end
+
+  for (int slot = 0; slot < slots; slot++) begin
+    int venue = slot % NUM_VENUES;
+    int kind = $urandom_range(99);
+
+    // host actions between frames
+    if (kind < 10) begin
+      int s = $urandom_range(NUM_SESSIONS - 1);
+      int action = $urandom_range(7);
+      wait_settled(20);
+      host_actions++;
+      case (action)
+        0, 1: begin
+          int bytes = $urandom_range(180, 1);
+          if (model.host_reserve(s, bytes)) send_host_frame(s, bytes);
+        end
+        2: adjust_tokens(s, $urandom_range(30));
+        3:
+        adjust_instrument(
+            venue, $urandom_range(large_instruments - 1), $urandom_range(2),
+            $urandom_range(800) - 400, $urandom_range(2), 64'($urandom_range(500000)),
+            1'($urandom_range(1)), 10000 + $urandom_range(400) - 200, 1'($urandom_range(1)),
+            8'($urandom_range(3)));
+        4: set_kill(!model.global_kill);
+        5: rewrite_risk_session(s, model.risk_sess[s].enable, !model.risk_sess[s].kill);
+        6: rewrite_risk_session(s, !model.risk_sess[s].enable, model.risk_sess[s].kill);
+        default: begin
+          if (model.session_down[s]) reopen_session(s);
+          else send_peer_reset(s);
+        end
+      endcase
+      repeat (40) @(posedge core_clk);
+      continue;
+    end
+
+    // one to four trades, sometimes after a gap that line B closes
+    begin
+      bytes_t body;
+      int count = $urandom_range(4, 1);
+      tb_frame frame, copy;
+      for (int m = 0; m < count; m++) begin
+        int instr = $urandom_range(large_instruments - 1);
+        logic [31:0] qty = $urandom_range(9) == 0 ? 0 : $urandom_range(600, 1);
+        logic signed [31:0] price = 10000 + $urandom_range(7000) - 3500;
+        bytes_t msg = trade_message(instr_keys[instr], price, qty);
+        foreach (msg[b]) body.push_back(msg[b]);
+      end
+      if (kind < 18) begin
+        venue_seq[venue] += 64'($urandom_range(5, 1));
+        gap_packets++;
+      end
+      frame = next_packet(venue, 0, count, body);
+      send_frame(2 * venue, frame);
+      frames_sent++;
+      if (kind < 18) begin
+        wait_frame_done(frame);
+        repeat (20) @(posedge core_clk);
+        copy = feed_frame(1, venue_seq[venue] - 64'(count), count, body);
+        send_frame(2 * venue + 1, copy);
+        wait_frame_done(copy);
+      end else begin
+        wait_frame_done(frame);
+      end
+      repeat ($urandom_range(260, 200)) @(posedge core_clk);
+    end
+  end
+
+  wait_settled(500);
+  peer_ack_enable = 1;
+  for (int s = 0; s < NUM_SESSIONS; s++)
+    if (model.session_down[s]) reopen_session(s);
+  if (model.global_kill) set_kill(0);
+  check_risk_state(large_instruments);
+  cover_rejects('{REJ_GLOBAL_KILL, REJ_SESSION_OFF, REJ_SESSION_KILL, REJ_SESSION_DOWN, REJ_QTY,
+                  REJ_COLLAR, REJ_LONG, REJ_SHORT, REJ_NOTIONAL, REJ_TOKENS, REJ_WINDOW});
+  if (model.gaps[0] == 0 || model.gaps[1] == 0) tb_error("a venue saw no gap");
+  $display("%0d feed frames, %0d gap packets, %0d host actions", frames_sent, gap_packets,
+           host_actions);
+endtask
+
+// pairs of decisions on one instrument, only the first fits MAX_LONG
+task automatic same_instrument_pairs(input int venue, input int port, input int first,
+                                     input int pairs, ref int spacing[3]);
+  for (int k = 0; k < pairs; k++) begin
+    int instr = first + k;
+    bytes_t body;
+    bytes_t late = late_key_message(instr_keys[instr]);
+    bytes_t early = early_key_message(instr_keys[instr]);
+    int lead = 0;
+    int count = 2;
+    int late_end, early_end;
+    longint late_edge, early_edge;
+    tb_frame frame;
+    for (int f = 0; f < k % 3; f++) begin
+      bytes_t fill = filler_message(3 + (k + f) % 8);
+      foreach (fill[b]) body.push_back(fill[b]);
+      lead += fill.size();
+      count++;
+    end
+    foreach (late[b]) body.push_back(late[b]);
+    foreach (early[b]) body.push_back(early[b]);
+    late_end = 54 + lead + 19;
+    early_end = 54 + lead + 20 + 6;
+    frame = next_packet(venue, port % 2, count, body);
+    send_frame(port, frame);
+    wait_frame_done(frame);
+    late_edge  = edge_after(frame.byte_time[late_end]);
+    early_edge = edge_after(frame.byte_time[early_end]);
+    spacing[(early_edge - late_edge > 2) ? 2 : early_edge - late_edge]++;
+    repeat (150) @(posedge core_clk);
+  end
+endtask
+
+task automatic test_large_same_instrument();
+  limit_t limit = wide_limit();
+  int spacing_10g[3] = '{0, 0, 0};
+  int spacing_25g[3] = '{0, 0, 0};
+  int pairs = 24;
+  start_up();
+  setup_large(2 * pairs);
+  setup_session(0, 0, MODE_IMMEDIATE);
+  setup_session(1, 1, MODE_ABORTABLE);
+  limit.max_long = 15;
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    prog_limit(v, 1, limit);
+    for (int i = 0; i < 2 * pairs; i++) begin
+      risk_instr_t state = '{default: 0};
+      rule_t rule = empty_rule();
+      state.profile = 1;
+      prog_risk_instr(v, i, state);
+      rule.enable = 1;
+      rule.type_mask = (32'h1 << 5) | (32'h1 << 6);
+      rule.session = i % 2;
+      rule.price_src = 8;
+      rule.qty = 10;
+      prog_rule(v, i, rule);
+      prog_book(
+          v, i,
+          '{bid_px: 1000 + i, bid_qty: 5, ask_px: 1010, ask_qty: 5, last_px: 0, last_qty: 0});
+    end
+  end
+
+  // venue 0 at 10G, venue 1 on a 25G feed port where both keys can share one word
+  set_port_rate(2, 1);
+  wait_links();
+  same_instrument_pairs(0, 0, 0, pairs, spacing_10g);
+  same_instrument_pairs(1, 2, pairs, pairs, spacing_25g);
+  wait_settled(300);
+  $display("10G pairs by decision spacing: same cycle %0d, next cycle %0d, later %0d",
+           spacing_10g[0], spacing_10g[1], spacing_10g[2]);
+  $display("25G pairs by decision spacing: same cycle %0d, next cycle %0d, later %0d",
+           spacing_25g[0], spacing_25g[1], spacing_25g[2]);
+  if (spacing_10g[1] == 0) tb_error("no 10G pair in consecutive cycles");
+  if (spacing_25g[0] == 0) tb_error("no 25G pair in one cycle");
+  if (model.reject_count[REJ_LONG] != 2 * pairs)
+    tb_error($sformatf(
+             "model predicts %0d REJ_LONG, the case needs %0d",
+             model.reject_count[REJ_LONG],
+             2 * pairs
+             ));
+  check_risk_state(2 * pairs);
+endtask
+
+// phase of each port's rx_clk within the core period
+realtime rx_phase[NUM_PORTS];
+
+task automatic measure_phases();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    @(posedge core_clk);
+    @(posedge rx_clk[p]);
+    rx_phase[p] = $realtime - edge_times[16'(core_edge-1)];
+  end
+endtask
+
+function automatic realtime phase_distance(int a, int b);
+  realtime d = rx_phase[a] - rx_phase[b];
+  if (d < 0) d = -d;
+  return (d > CORE_HALF) ? CORE_PERIOD - d : d;
+endfunction
+
+// Two venues decide on one session with one token left. The frames skip the model until both
+// have ended, then reach it in decision order with venue 0 first in a tie.
+task automatic test_large_two_venues();
+  int pairs;
+  int port0 = 0, port1 = 2;
+  int outcome[3] = '{0, 0, 0};
+  start_up();
+  if (!$value$plusargs("pairs=%d", pairs)) pairs = 40;
+  setup_large(8);
+  setup_session(0, 0, MODE_IMMEDIATE);
+  setup_session(1, 1, MODE_IMMEDIATE, 1000000, 5, 0);
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < 8; i++) trade_rule(v, i, 1, SIDE_BUY, 100);
+
+  // the closest pair of lines, so both see the same clock crossing
+  measure_phases();
+  for (int a = 0; a < 2; a++)
+  for (int b = 2; b < 4; b++) if (phase_distance(a, b) < phase_distance(port0, port1)) begin
+    port0 = a;
+    port1 = b;
+  end
+  $display("ports %0d and %0d, rx_clk phases %0.0f and %0.0f ps", port0, port1, rx_phase[port0],
+           rx_phase[port1]);
+
+  for (int k = 0; k < pairs; k++) begin
+    int instr = k % 8;
+    bytes_t body = trade_message(instr_keys[instr], 10000 + k, 1 + k % 5);
+    tb_frame first, second;
+    longint edge0, edge1;
+    int index = 54 + 14;
+    adjust_tokens(1, 1);
+    repeat (20) @(posedge core_clk);
+    first = next_packet(0, port0 % 2, 1, body);
+    second = next_packet(1, port1 % 2, 1, body);
+    first.lost = 1;
+    second.lost = 1;
+    second.send_time = $realtime + real'($urandom_range(2 * 3103));
+    send_frame(port0, first);
+    send_frame(port1, second);
+    wait_frame_done(first);
+    wait_frame_done(second);
+    edge0 = edge_after(first.byte_time[index]);
+    edge1 = edge_after(second.byte_time[index]);
+    outcome[(edge1 > edge0) ? 0 : (edge1 == edge0) ? 1 : 2]++;
+    if (edge0 <= edge1) begin
+      model.rx_frame(first);
+      model.rx_frame(second);
+    end else begin
+      model.rx_frame(second);
+      model.rx_frame(first);
+    end
+    wait_settled(100);
+  end
+  $display("venue 1 trigger later %0d, same cycle %0d, earlier %0d", outcome[0], outcome[1],
+           outcome[2]);
+  if (outcome[1] == 0) tb_error("no pair decided in one cycle");
+  if (model.reject_count[REJ_TOKENS] != pairs)
+    tb_error($sformatf("model predicts %0d REJ_TOKENS for %0d pairs", model.reject_count[REJ_TOKENS],
+                       pairs));
+  check_risk_state(8);
+endtask
+
+// a few trades on the chosen venues in turn, until stopped
+bit burst_stop;
+tb_frame burst_last;
+
+task automatic trade_burst(input int frames, input int instruments, input int venues = 3);
+  burst_stop = 0;
+  for (int n = 0; n < frames && !burst_stop; n++) begin
+    int venue = (venues == 3) ? n % NUM_VENUES : venues - 1;
+    bytes_t body;
+    int count = $urandom_range(3, 1);
+    tb_frame frame;
+    for (int m = 0; m < count; m++) begin
+      bytes_t msg = trade_message(instr_keys[$urandom_range(instruments - 1)],
+                                  10000 + $urandom_range(100), $urandom_range(20, 1));
+      foreach (msg[b]) body.push_back(msg[b]);
+    end
+    frame = next_packet(venue, 0, count, body);
+    send_frame(2 * venue, frame);
+    burst_last = frame;
+    wait_frame_done(frame);
+    repeat ($urandom_range(200, 150)) @(posedge core_clk);
+  end
+endtask
+
+task automatic setup_reset_trading();
+  setup_large(16);
+  for (int s = 0; s < NUM_SESSIONS; s++)
+    setup_session(s, s % NUM_ORDER_PORTS, s % 4 == 3 ? MODE_ABORTABLE : MODE_IMMEDIATE);
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < 16; i++) trade_rule(v, i, i % NUM_SESSIONS, 1'(i / 8), 50);
+endtask
+
+// core_rst alone while both venues trade; every interface is offered in the first cycle after it
+task automatic test_large_core_reset();
+  logic [1:0] wresp, rresp;
+  logic [31:0] data;
+  longint release_edge;
+  bytes_t record, raw;
+  logic [63:0] header = '0;
+  start_up();
+  setup_reset_trading();
+  fork
+    trade_burst(40, 16);
+  join_none
+  repeat (1500) @(posedge core_clk);
+
+  // the reset comes while the last frame is on the wire and its orders may be leaving
+  while (burst_last == null || burst_last.byte_time.size() == 0 ||
+         burst_last.byte_time.size() + 20 > burst_last.data.size())
+    @(posedge core_clk);
+  burst_stop = 1;
+  check_tx_frames = 0;
+  core_rst <= 1;
+  repeat (30) @(posedge core_clk);
+
+  // a raw host frame on feed port 0, a write and a read, all offered while core_rst is high
+  repeat (60) raw.push_back(8'($urandom));
+  header[2:0] = 3'd0;
+  for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
+  foreach (raw[i]) record.push_back(raw[i]);
+  u_txi.stall_percent = 0;
+  u_axil.max_delay = 0;
+  fork
+    u_axil.write(HOST_SCRATCH, 32'hc0de0002, wresp, 1);
+    u_axil.read(HOST_ID, data, rresp, 1);
+    u_txi.send(record, 1);
+    begin
+      @(posedge core_clk);
+      core_rst <= 0;
+      @(posedge core_clk);
+      release_edge = longint'(core_edge);
+    end
+  join
+  if (u_axil.aw_edge != release_edge || u_axil.w_edge != release_edge ||
+      u_axil.ar_edge != release_edge || u_txi.first_edge != release_edge)
+    tb_error($sformatf(
+             "first cycle after reset is edge %0d: AW %0d, W %0d, AR %0d, TX injection %0d",
+             release_edge,
+             u_axil.aw_edge,
+             u_axil.w_edge,
+             u_axil.ar_edge,
+             u_txi.first_edge
+             ));
+  if (wresp != 0 || rresp != 0) tb_error($sformatf("bresp %0d rresp %0d after reset", wresp, rresp));
+  reg_expect(HOST_SCRATCH, 32'hc0de0002, "scratch written in the first cycle after reset");
+  u_txi.stall_percent = 20;
+  u_axil.max_delay = 3;
+
+  // the raw frame leaves on feed port 0 as written; no peer reads that port's copy
+  repeat (400) @(posedge core_clk);
+  if (tx_peer[0].size() != 1 || !same_frame(tx_peer[0][0].data, raw))
+    tb_error($sformatf("feed port 0 sent %0d frames after reset, expected the raw host frame",
+                       tx_peer[0].size()));
+
+  // a fresh start with both venues
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rx_queue[p].delete();
+    tx_frames[p].delete();
+  end
+  repeat (300) @(posedge core_clk);
+  for (int p = 0; p < NUM_PORTS; p++)
+    reg_expect(port_addr(8'(p), PCS_RX_STATUS), 32'h1, "lock kept through core_rst", 32'h1);
+  peer_sessions.delete();
+  session_port_base += 100;
+  model = new();
+  u_log.records.delete();
+  u_reject.records.delete();
+  u_event.records.delete();
+  orders_sent = 0;
+  wait_init();
+  check_tx_frames = 1;
+  setup_reset_trading();
+  trade_burst(30, 16);
+  wait_settled(300);
+  check_risk_state(16);
+endtask
+
+// rx_rst of a feed port while both venues trade, with a frame offered as it ends
+task automatic test_large_feed_reset();
+  tb_frame long_frame, lost, frame;
+  bytes_t body;
+  logic [31:0] cuts;
+  start_up();
+  setup_reset_trading();
+  trade_burst(10, 16);
+
+  // venue 1 line A is reset in the middle of a long frame of disabled messages
+  for (int m = 0; m < 90; m++) begin
+    bytes_t fill = filler_message(16);
+    foreach (fill[b]) body.push_back(fill[b]);
+  end
+  long_frame = next_packet(1, 0, 90, body);
+  send_frame(2, long_frame);
+  fork
+    trade_burst(4, 16, 1);
+  join_none
+  while (long_frame.byte_time.size() < 400) @(posedge core_clk);
+  rx_rst_cycles[2] = 8;
+  wait (rx_rst[2] === 1'b1);
+  model.rx_frame_cut(long_frame);
+
+  // a frame offered at release reaches the wire before lock and is lost
+  body.delete();
+  body = trade_message(instr_keys[3], 10000, 1);
+  lost = feed_frame(0, venue_seq[1], 1, body);
+  lost.lost = 1;
+  wait (rx_rst[2] === 1'b0);
+  send_frame(2, lost);
+  poll(port_addr(2, PCS_RX_STATUS), 32'h10, 32'h10, 300, "port 2 link after rx_rst");
+  wait_settled(200);
+
+  // the host restarts venue 1 after the cut packet
+  feed_start(1, venue_seq[1]);
+  trade_burst(20, 16);
+  wait_settled(300);
+  reg_read(port_addr(2, MAC_RX_CUT), cuts);
+  if (cuts != 1) tb_error($sformatf("%0d frames cut on port 2, expected 1", cuts));
+  check_risk_state(16);
+  finish_counters = 0;
+endtask
+
+// rx_rst of order port 1 takes its link down, so its sessions are rejected with REJ_LINK
+task automatic test_large_order_reset();
+  int port = NUM_FEED_PORTS + 1;
+  logic [31:0] data;
+  logic [1:0] resp;
+  longint release_edge;
+  start_up();
+  setup_reset_trading();
+  trade_burst(10, 16);
+  wait_settled(100);
+
+  rx_rst_cycles[port] = 4000;
+  wait (rx_rst[port] === 1'b1);
+  repeat (50) @(posedge core_clk);
+  model.port_down[1] = 1;
+  trade_burst(12, 16);
+  wait (rx_rst[port] === 1'b0);
+
+  // a read of the port offered in the first cycle after the reset
+  u_axil.max_delay = 0;
+  @(posedge core_clk);
+  release_edge = longint'(core_edge) + 1;
+  u_axil.read(port_addr(8'(port), PCS_RX_STATUS), data, resp, 1);
+  if (u_axil.ar_edge != release_edge)
+    tb_error($sformatf("status read taken at edge %0d, offered at %0d", u_axil.ar_edge,
+                       release_edge));
+  if (data[4]) tb_error("order port 1 reports link right after rx_rst");
+  u_axil.max_delay = 3;
+  poll(port_addr(8'(port), PCS_RX_STATUS), 32'h10, 32'h10, 300, "order port 1 link after rx_rst");
+  repeat (20) @(posedge core_clk);
+  model.port_down[1] = 0;
+  trade_burst(12, 16);
+  wait_settled(300);
+  if (model.reject_count[REJ_LINK] == 0) tb_error("no decision was rejected with REJ_LINK");
+  check_risk_state(16);
+endtask
+
+// Token bucket, window and kill switch while both venues trigger on shared sessions at once.
+// Order ids across venues then depend on cycles, so outcomes are checked by count and bound.
+task automatic test_large_limits();
+  logic [31:0] accepted, decisions0, decisions1, tokens_rej, window_rej, kill_rej, total;
+  logic [255:0] entry;
+  risk_session_t rs;
+  int depth = 3, refill = 2, interval = 399;
+  int rounds = 80;
+  longint first_edge, last_edge;
+  int window_orders = 9;
+  start_up();
+  peer_ack_enable = 0;
+  setup_large(8);
+  check_tx_frames = 0;
+  setup_session(0, 0, MODE_IMMEDIATE);
+  setup_session(1, 1, MODE_IMMEDIATE, 24 * window_orders + 10, 5);
+  rs = model.risk_sess[0];
+  rs.depth = depth;
+  rs.refill = refill;
+  rs.interval = interval;
+  rs.tokens = depth;
+  prog_risk_session(0, rs);
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < 8; i++) trade_rule(v, i, i % 2, SIDE_BUY, 1);
+
+  // both venues at once, one trade for each session in every frame
+  first_edge = longint'(core_edge);
+  for (int n = 0; n < rounds; n++) begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      bytes_t body = trade_message(instr_keys[(2 * n) % 8], 10000, 1);
+      bytes_t second = trade_message(instr_keys[(2 * n + 1) % 8], 10000, 1);
+      foreach (second[b]) body.push_back(second[b]);
+      send_frame(2 * v, next_packet(v, 0, 2, body));
+    end
+    repeat (100) @(posedge core_clk);
+  end
+  wait_quiet(400);
+  last_edge = longint'(core_edge);
+  reg_read(RISK_ACCEPTED, accepted);
+  reg_read(RISK_REJECTS_TOKENS, tokens_rej);
+  reg_read(RISK_REJECTS_WINDOW, window_rej);
+  reg_read(venue_addr(0, TRIG_DECISIONS), decisions0);
+  reg_read(venue_addr(1, TRIG_DECISIONS), decisions1);
+  if (decisions0 != 2 * rounds || decisions1 != 2 * rounds)
+    tb_error($sformatf("decisions %0d and %0d, expected %0d each", decisions0, decisions1,
+                       2 * rounds));
+  if (window_rej != 2 * rounds - window_orders)
+    tb_error($sformatf("%0d window rejects, the window fits %0d of %0d orders", window_rej,
+                       window_orders, 2 * rounds));
+  begin
+    longint refills = (last_edge - first_edge) / (interval + 1) + 1;
+    longint bucket_orders = longint'(accepted) - window_orders;
+    if (bucket_orders > depth + refill * refills || bucket_orders < depth + refill * (refills - 3))
+      tb_error($sformatf(
+               "%0d orders on the bucket session over %0d refills of %0d, depth %0d",
+               bucket_orders,
+               refills,
+               refill,
+               depth
+               ));
+    if (tokens_rej + bucket_orders != 2 * rounds)
+      tb_error($sformatf("%0d token rejects and %0d orders for %0d decisions", tokens_rej,
+                         bucket_orders, 2 * rounds));
+    $display("bucket session: %0d orders, %0d token rejects over %0d cycles", bucket_orders,
+             tokens_rej, last_edge - first_edge);
+  end
+
+  // the kill switch lands in the middle of traffic from both venues
+  rs.depth = 65535;
+  rs.refill = 0;
+  rs.tokens = 65535;
+  prog_risk_session(0, rs);
+  fork
+    for (int n = 0; n < 20; n++) begin
+      for (int v = 0; v < NUM_VENUES; v++)
+        send_frame(2 * v, next_packet(v, 0, 1, trade_message(instr_keys[2 * (n % 4)], 10000, 1)));
+      repeat (90) @(posedge core_clk);
+    end
+    begin
+      repeat (900) @(posedge core_clk);
+      reg_write(RISK_CTRL, 1);
+    end
+  join
+  wait_quiet(400);
+  reg_read(RISK_REJECTS_GLOBAL_KILL, kill_rej);
+  reg_read(RISK_ACCEPTED, total);
+  if (kill_rej == 0 || total == accepted)
+    tb_error($sformatf("kill switch: %0d kill rejects, %0d orders after the bucket phase",
+                       kill_rej, total - accepted));
+  if (kill_rej + (total - accepted) != 40)
+    tb_error($sformatf("%0d kill rejects and %0d orders for 40 decisions", kill_rej,
+                       total - accepted));
+  $display("kill phase: %0d orders, %0d kill rejects", total - accepted, kill_rej);
+  reg_write(RISK_CTRL, 0);
+  repeat (400) @(posedge core_clk);
+  for (int s = 0; s < 2; s++) begin
+    tbl_read(TBL_RISK_SESSION, s, entry);
+    if (entry[115:96] != 0) tb_error($sformatf("session %0d holds %0d pending bytes", s, entry[115:96]));
+  end
+  finish_orders = 0;
+  finish_counters = 0;
+  finish_log = 0;
+endtask
+
+// latency of the large build at 10G, feed and order RX clocks at +-100 ppm
+task automatic test_large_latency();
+  int triggers;
+  start_up();
+  for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = (p % 2 == 0) ? 100.0 : -100.0;
+  setup_trading(200, 2);
+  for (int r = 0; r < 200; r++) begin
+    rule_t rule = empty_rule();
+    rule.enable = 1;
+    rule.type_mask = 32'hffffff00;
+    rule.cond[0] = '{en: 1, lhs: 3, op: 4, rhs: 0, value: -1000};
+    rule.cond[1] = '{en: $urandom_range(1), lhs: 1, op: 5, rhs: 0, value: 0};
+    rule.session = r % 2;
+    rule.side = $urandom_range(1);
+    rule.price_src = ($urandom_range(1) == 0) ? 1 : 10;
+    rule.qty_src = ($urandom_range(1) == 0) ? 2 : 0;
+    rule.qty = 4;
+    prog_rule(0, r, rule);
+  end
+  if (!$value$plusargs("triggers=%d", triggers)) triggers = 10000;
+  send_pcap("latency_a.pcap", 0, $realtime, triggers);
+  wait_quiet(3000);
+  report_latency(28, 3, triggers);
+endtask
+
+// One process per test keeps each generated coroutine small enough for the C++ compiler.
+string large_names[] = '{"large_random", "large_same_instrument", "large_two_venues",
+                         "large_core_reset", "large_feed_reset", "large_order_reset",
+                         "large_limits", "large_latency_10g"};
+int large_selected = -1;
+bit large_done;
+
+function automatic bit is_large_test(string name);
+  foreach (large_names[i]) if (large_names[i] == name) return 1;
+  return 0;
+endfunction
+
+task automatic run_large_test(input string name);
+  foreach (large_names[i]) if (large_names[i] == name) large_selected = i;
+  wait (large_done);
+endtask
+
+initial begin
+  wait (large_selected == 0);
+  test_large_random();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 1);
+  test_large_same_instrument();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 2);
+  test_large_two_venues();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 3);
+  test_large_core_reset();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 4);
+  test_large_feed_reset();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 5);
+  test_large_order_reset();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 6);
+  test_large_limits();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 7);
+  test_large_latency();
+  large_done = 1;
+end
+
+`else
+
+// the small build has one venue and one order port, so it runs none of these
+function automatic bit is_large_test(string name);
+  return 0;
+endfunction
+
+task automatic run_large_test(input string name);
+endtask
+
+`endif

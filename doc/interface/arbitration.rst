@@ -48,8 +48,8 @@ Line capacity
 
 Each line buffers 32 KiB of payload as 1,024 rows of 32 bytes, and keeps one record for every
 packet it holds. Every packet starts at a new row, so a packet of payload length L takes
-ceil(L / 32) rows. The records are as many as the rows, so the number of
-packets a line holds is limited only by its rows.
+ceil(L / 32) rows. The records are as many as the rows, so the number of packets a line holds
+is limited only by its rows.
 
 A packet is admitted to its line if the line has at least 49 free rows (1,536 bytes and one
 spare row) when its first payload byte arrives. Otherwise it is dropped and counted in

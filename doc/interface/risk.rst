@@ -411,7 +411,7 @@ that it never overflows, and the measured worst case is given below.
      - Result
    * - 200 frame slots of 1,538 bytes at 25G per venue, 90 messages of 16 bytes each, all on
        instruments of bank 0, every message deciding, both venues at once
-     - 36,000 decisions (3,046 of them two in one cycle), 31,722 accepted and 4,278 rejected
+     - 36,000 decisions (3,098 of them two in one cycle), 31,722 accepted and 4,278 rejected
        with ``REJ_LOG`` because log room returns one place per cycle, none rejected with
        ``REJ_NO_STATE``. Every result and the final state of all 96 instruments equal the
        reference model. Write buffer peak 2 of 8.

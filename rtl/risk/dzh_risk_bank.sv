@@ -83,18 +83,16 @@ module dzh_risk_bank
     end
   end
 
-  // merge commits in trigger order, a later commit to one instrument wins
-  logic        [WB_DEPTH-1:0][        1:0] pending_next;
-  logic        [WB_DEPTH-1:0][INSTR_W-1:0] instr_next;
-  risk_instr_t [WB_DEPTH-1:0]              state_next;
-  logic                                    full_hit;
+  // entry taken by each commit in trigger order, on control bits only
+  logic [WB_DEPTH-1:0][         1:0] pending_next;
+  logic [WB_DEPTH-1:0][ INSTR_W-1:0] instr_next;
+  logic [ COMMITS-1:0][WB_DEPTH-1:0] take;
+  logic                              full_hit;
 
   always_comb begin
-    logic found;
-    found = 1'b0;
     pending_next = pending;
     instr_next = entry_instr;
-    state_next = entry_state;
+    take = '0;
     full_hit = 1'b0;
     for (int c = 0; c < 2; c++) begin
       if (drain_any[c]) begin
@@ -107,24 +105,38 @@ module dzh_risk_bank
     end
     for (int c = 0; c < COMMITS; c++) begin
       if (commit[c].valid && int'(commit[c].instr[1:0]) == BANK) begin
-        found = 1'b0;
         for (int e = 0; e < WB_DEPTH; e++) begin
-          if (!found && |pending_next[e] && instr_next[e] == commit[c].instr) begin
-            pending_next[e] = 2'b11;
-            state_next[e] = commit[c].state;
-            found = 1'b1;
+          if (take[c] == '0 && |pending_next[e] && instr_next[e] == commit[c].instr) begin
+            take[c][e] = 1'b1;
           end
         end
         for (int e = 0; e < WB_DEPTH; e++) begin
-          if (!found && !(|pending_next[e])) begin
-            pending_next[e] = 2'b11;
+          if (take[c] == '0 && !(|pending_next[e])) begin
+            take[c][e] = 1'b1;
             instr_next[e] = commit[c].instr;
-            state_next[e] = commit[c].state;
-            found = 1'b1;
           end
         end
-        if (!found) begin
+        for (int e = 0; e < WB_DEPTH; e++) begin
+          if (take[c][e]) begin
+            pending_next[e] = 2'b11;
+          end
+        end
+        if (take[c] == '0) begin
           full_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  // one state mux per entry, the youngest commit that took it wins
+  risk_instr_t [WB_DEPTH-1:0] state_next;
+
+  always_comb begin
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      state_next[e] = entry_state[e];
+      for (int c = 0; c < COMMITS; c++) begin
+        if (take[c][e]) begin
+          state_next[e] = commit[c].state;
         end
       end
     end

@@ -37,25 +37,23 @@ module dzh_risk_check
 
   // first stage result of one instrument item, a decision or the host item
   typedef struct packed {
-    logic                 valid;
-    logic                 ok;
-    logic [INSTR_W-1:0]   instr;
-    logic [COMMITS-1:0]   same_prev;
-    risk_instr_t          state;
-    logic                 pos_from_host;
-    logic                 notional_from_host;
-    logic [TH_W-1:0]      pos_delta;
-    logic [TH_W-1:0]      delta_after_slot0;
-    logic [1:0][TH_W-1:0] pos_limit;
-    logic [63:0]          notional_delta;
-    logic [SUM_W-1:0]     notional_limit;
-    logic [63:0]          part_low;
-    logic [32:0]          part_mid;
-    logic [31:0]          part_sign;
-    logic [TH_W-1:0]      collar_low;
-    logic [TH_W-1:0]      collar_high;
-    logic                 qty_bad;
-    logic                 buy;
+    logic                  valid;
+    logic                  ok;
+    logic [INSTR_W-1:0]    instr;
+    logic [COMMITS-1:0]    same_prev;
+    risk_instr_t           state;
+    logic                  pos_from_host;
+    logic                  notional_from_host;
+    logic [TH_W-1:0]       pos_delta;
+    logic [TH_W-1:0]       delta_after_slot0;
+    logic [1:0][TH_W-1:0]  pos_limit;
+    logic [63:0]           notional_delta;
+    logic [SUM_W-1:0]      notional_limit;
+    logic [1:0][SUM_W-1:0] amount;
+    logic [TH_W-1:0]       collar_low;
+    logic [TH_W-1:0]       collar_high;
+    logic                  qty_bad;
+    logic                  buy;
   } item_t;
 
   item_t         [     ITEMS-1:0]                 item_s1           [NUM_VENUES];
@@ -88,6 +86,44 @@ module dzh_risk_check
   assign host_ref_set      = host_s1.data[140];
   assign host_profile_set  = host_s1.data[141];
   assign host_values       = instr_of(host_s1.data[INSTR_WORD_W-1:0]);
+
+  // magnitude times quantity, left as a carry-save pair so stage 1 has no carry chain
+  localparam int PRODUCT_ROWS = 33;
+  localparam int PRODUCT_LEVELS = 8;
+  localparam int ROWS_AT[PRODUCT_LEVELS+1] = '{33, 22, 15, 10, 7, 5, 4, 3, 2};
+
+  function automatic logic [1:0][SUM_W-1:0] product_pair(logic [31:0] magnitude, logic [31:0] qty,
+                                                         logic negative);
+    logic [PRODUCT_ROWS-1:0][SUM_W-1:0] rows;
+    logic [PRODUCT_ROWS-1:0][SUM_W-1:0] next;
+    logic [1:0][SUM_W-1:0] pair;
+    int groups;
+
+    // one's complement magnitude, corrected by one more qty for a negative price
+    for (int r = 0; r < 32; r++) begin
+      rows[r] = qty[r] ? SUM_W'(magnitude) << r : '0;
+    end
+    rows[32] = negative ? SUM_W'(qty) : '0;
+
+    for (int level = 0; level < PRODUCT_LEVELS; level++) begin
+      groups = ROWS_AT[level] / 3;
+      next   = '0;
+      for (int g = 0; g < PRODUCT_ROWS / 3; g++) begin
+        if (g < groups) begin
+          pair = compress(rows[3*g], rows[3*g+1], rows[3*g+2]);
+          next[2*g] = pair[0];
+          next[2*g+1] = pair[1];
+        end
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (3 * groups + r < ROWS_AT[level]) begin
+          next[2*groups+r] = rows[3*groups+r];
+        end
+      end
+      rows = next;
+    end
+    return rows[1:0];
+  endfunction
 
   // stage 1
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_stage1
@@ -180,7 +216,7 @@ module dzh_risk_check
           it.pos_limit[1] = quantity - TH_W'(view.limit.max_short) - host_delta - slot0_delta;
         end
 
-        // notional product from 16-bit parts, summed in stage 2
+        // notional amount, summed in stage 2
         if (i == ITEM_HOST || (host_same && enter_notional_op == OP_ADD)) begin
           it.notional_delta = enter_values.notional;
         end
@@ -190,9 +226,7 @@ module dzh_risk_check
         end
         it.notional_limit = ~SUM_W'(view.limit.max_notional);
         magnitude         = $unsigned(price) ^ {32{price[31]}};
-        it.part_low       = {32'(magnitude[31:16] * qty[31:16]), 32'(magnitude[15:0] * qty[15:0])};
-        it.part_mid       = 33'(magnitude[31:16] * qty[15:0]) + 33'(magnitude[15:0] * qty[31:16]);
-        it.part_sign      = price[31] ? qty : '0;
+        it.amount         = product_pair(magnitude, qty, price[31]);
 
         // collar and quantity
         it.collar_low     = $unsigned(TH_W'(it.state.ref_px)) - TH_W'(view.limit.collar);
@@ -292,15 +326,6 @@ module dzh_risk_check
   logic [NUM_VENUES-1:0][MSG_SLOTS-1:0][1:0][63:0] notional_after;
   risk_instr_t [NUM_VENUES-1:0] host_after;
 
-  // the product terms of an item, aligned to the sum width
-  function automatic logic [2:0][SUM_W-1:0] product_terms(
-      logic [63:0] part_low, logic [32:0] part_mid, logic [31:0] part_sign);
-    logic [2:0][SUM_W-1:0] terms;
-    terms[0] = SUM_W'(part_low);
-    terms[1] = SUM_W'({part_mid, 16'd0});
-    terms[2] = SUM_W'(part_sign);
-    return terms;
-  endfunction
 
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_stage2
     always_comb begin
@@ -320,8 +345,6 @@ module dzh_risk_check
       for (int s = 0; s < MSG_SLOTS; s++) begin
         logic signed [TH_W-1:0] pos;
         logic signed [TH_W-1:0] price;
-        logic [2:0][SUM_W-1:0] own_terms;
-        logic [2:0][SUM_W-1:0] slot0_terms;
         logic [1:0][SUM_W-1:0] pair;
         logic [1:0][SUM_W-1:0] pair_after;
         logic [1:0][SUM_W-1:0] check;
@@ -329,18 +352,13 @@ module dzh_risk_check
         logic [SUM_W-1:0] excess;
 
         pos = TH_W'($signed(base_pos[v][s]));
-        own_terms =
-            product_terms(item_s1[v][s].part_low, item_s1[v][s].part_mid, item_s1[v][s].part_sign);
-        slot0_terms =
-            product_terms(item_s1[v][0].part_low, item_s1[v][0].part_mid, item_s1[v][0].part_sign);
 
         // new notional without and with the older slot of this cycle
-        pair = compress(SUM_W'(base_notional[v][s]), own_terms[0], own_terms[1]);
-        pair = compress(pair[0], pair[1], own_terms[2]);
+        pair =
+            compress(SUM_W'(base_notional[v][s]), item_s1[v][s].amount[0], item_s1[v][s].amount[1]);
         pair = compress(pair[0], pair[1], $unsigned(SUM_W'($signed(item_s1[v][s].notional_delta))));
-        pair_after = compress(pair[0], pair[1], slot0_terms[0]);
-        pair_after = compress(pair_after[0], pair_after[1], slot0_terms[1]);
-        pair_after = compress(pair_after[0], pair_after[1], slot0_terms[2]);
+        pair_after = compress(pair[0], pair[1], item_s1[v][0].amount[0]);
+        pair_after = compress(pair_after[0], pair_after[1], item_s1[v][0].amount[1]);
         notional_after[v][s][0] = 64'(pair[0] + pair[1]);
         notional_after[v][s][1] = 64'(pair_after[0] + pair_after[1]);
 
@@ -472,8 +490,15 @@ module dzh_risk_check
     end
   end
 
-  // results
+  // results, with the order ids added ahead of the chain
   logic [31:0] order_id;
+  logic [RISK_LANES:0][31:0] order_id_plus;
+
+  always_comb begin
+    for (int n = 0; n <= RISK_LANES; n++) begin
+      order_id_plus[n] = order_id + 32'(n);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -490,12 +515,12 @@ module dzh_risk_check
         end
       end
     end else begin
-      order_id <= order_id + 32'(accepted_total);
+      order_id <= order_id_plus[accepted_total];
       for (int v = 0; v < NUM_VENUES; v++) begin
         for (int s = 0; s < MSG_SLOTS; s++) begin
           order[v*MSG_SLOTS+s].valid    <= accept[v*MSG_SLOTS+s];
           order[v*MSG_SLOTS+s].mode     <= cfg_now[lane_session[v*MSG_SLOTS+s]].mode;
-          order[v*MSG_SLOTS+s].order_id <= order_id + 32'(order_index[v*MSG_SLOTS+s]);
+          order[v*MSG_SLOTS+s].order_id <= order_id_plus[order_index[v*MSG_SLOTS+s]];
           order[v*MSG_SLOTS+s].dec      <= dec_s1[v][s];
           reject[v*MSG_SLOTS+s].valid   <= dec_s1[v][s].valid && !accept[v*MSG_SLOTS+s];
           reject[v*MSG_SLOTS+s].reason  <= reason[v*MSG_SLOTS+s];

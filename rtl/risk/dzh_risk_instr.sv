@@ -50,15 +50,16 @@ module dzh_risk_instr
     return result;
   endfunction
 
-  entry_t [ENTRIES-1:0] entry;
-  fill_t                fill1;
-  logic                 fill2_valid;
-  logic   [ENTRY_W-1:0] fill2_entry;
-  logic                 fill2_miss;
+  entry_t      [ENTRIES-1:0] entry;
+  risk_instr_t               entry_state [ENTRIES];
+  fill_t                     fill1;
+  logic                      fill2_valid;
+  logic        [ENTRY_W-1:0] fill2_entry;
+  logic                      fill2_miss;
 
   // sweep after reset
-  logic   [    ROW_W:0] sweep_count;
-  logic                 sweep;
+  logic        [    ROW_W:0] sweep_count;
+  logic                      sweep;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -199,7 +200,7 @@ module dzh_risk_instr
       fill2_miss  <= fill1.miss;
 
       for (int e = 0; e < ENTRIES; e++) begin
-        entry[e].state <= forward(entry[e].state, entry[e].instr, commit);
+        entry[e].state <= entry_state[e];
       end
       if (fill2_valid) begin
         entry[fill2_entry].limit <= limit_ram_rdata;
@@ -216,20 +217,30 @@ module dzh_risk_instr
     end
   end
 
-  // first stage views, forwarded over the commits of this cycle
+  // every entry forwarded over the commits of this cycle, before the decision tags select
+  // one, which is exact because a view is used only when its entry holds the slot instrument
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_state[e] = forward(entry[e].state, entry[e].instr, commit);
+    end
+  end
+
   for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_view
+    logic [ENTRY_W-1:0] index;
+
+    assign index = ENTRY_W'(slot_tag[s]);
+
     always_comb begin
-      entry_t selected;
-      selected           = entry[slot_tag[s]];
-      slot_view[s].ok    = selected.valid && selected.ready && selected.instr == slot_instr[s];
-      slot_view[s].state = forward(selected.state, slot_instr[s], commit);
-      slot_view[s].limit = selected.limit;
+      slot_view[s].ok    = entry[index].valid && entry[index].ready
+          && entry[index].instr == slot_instr[s];
+      slot_view[s].state = entry_state[index];
+      slot_view[s].limit = entry[index].limit;
     end
   end
 
   always_comb begin
     host_view.ok    = entry[HOST_ENTRY].valid && entry[HOST_ENTRY].ready;
-    host_view.state = forward(entry[HOST_ENTRY].state, entry[HOST_ENTRY].instr, commit);
+    host_view.state = entry_state[HOST_ENTRY];
     host_view.limit = entry[HOST_ENTRY].limit;
   end
 

@@ -9,7 +9,7 @@ CC_MODEL    ?= cc
 TESTS       ?=
 JOBS        ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang regs regs-check test elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long elab model mutants clean
 
 all: lint test elab
 
@@ -36,6 +36,11 @@ lint-slang:
 
 test:
 	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
+
+# tests too long for CI
+test-long:
+	$(PYTHON) scripts/run_tests.py --out $(BUILD_DIR)/long --timeout 7200 --jobs $(JOBS) \
+	  --list $(wildcard dv/lists/long/*.tests) $(if $(TESTS),--only $(TESTS))
 
 # The RAM wrappers map large arrays to the fakeram macros under SYNTHESIS, which read_slang
 # defines, so the macros are declared as black boxes.

@@ -25,6 +25,9 @@ Running
        run. The run ends with the line ``N passed, N failed``.
    * - ``make test TESTS="a b"``
      - The named tests only.
+   * - ``make test-long``
+     - The tests in ``dv/lists/long/*.tests``, which take too long for CI, with a time-out of two
+       hours per test. Known issues are read from the same ``dv/lists/*.known`` files.
    * - ``make lint``
      - Verilator ``-Wall`` and slang on both builds, and a check that the generated register
        files are up to date.

@@ -59,12 +59,25 @@ Reference model
 The model receives every frame when the RX BFM has sent its last byte, and every table and
 register write made through the programming layer. It predicts the MAC verdict, the parse outcome
 and filter match, the A/B arbitration of the two lines (duplicates, packets that wait above the
-expected number until the other line's head passes them, gap, tainted and malformed ranges, and
-the expected number after a frame cut short), message decoding with the field descriptors, the two-choice hash lookup (CRC
+expected number, their release, gap, tainted and malformed ranges, and the expected number after
+a frame cut short), message decoding with the field descriptors, the two-choice hash lookup (CRC
 remainders computed by long division and checked against the specification's vectors), book state
 and its updates, rule conditions and actions, the risk checks in the specified order with
 position, notional and token state, and the accepted orders with their order ids. The order
 frames are built from the template with the patched fields and RFC 1071 checksums.
+
+A waiting packet is released when the other line's head passes it, when its own line is full,
+when its hold has run out, or when the other line is empty and down. A line is full when the
+packets it holds take at least 926 rows of 32 bytes, each packet rounded up to whole rows and
+taking at least one, and a packet is dropped on arrival when fewer than 49 of the 1,024 rows are
+free. The model sees a frame when it has ended, so its hold is timed from the end of the waiting
+frame, while the design times it from the header. Tests therefore keep other traffic well away
+from the moment a hold runs out. The model is told when a test takes a line down.
+
+An immediate order whose trigger frame fails can be aborted at its last FCS block, depending on
+when the verdict arrives. The scoreboard accepts an aborted frame only for the session's oldest
+expected order with a failed trigger, compares its bytes up to the last block, expects status
+TXS_ABORTED for it and returns its sequence range and IPv4 ID to the session.
 
 An order often leaves before its trigger frame has ended, so the scoreboard holds a TX frame
 until the model has predicted it, and fails it after 20,000 cycles. It takes each session's
@@ -77,6 +90,76 @@ risk, MAC and parse counters are compared with the model's counts, the feed even
 the model's gap, tainted and malformed ranges in order, the reject records with the model's
 rejects in order (unless REJ_LOST is nonzero), and ``check_tx.py`` runs on the order port pcaps
 from inside the simulation.
+
+Slow-path records are compared frame by frame, in each port's order, with the frames the model
+sends to the host: every frame of an order port and every feed port frame that does not go to
+the feed. The port, verdict, length, frame id, bytes and RX timestamp must match.
+
+The testbench keeps its own time. The counter is zero in the cycle of the first edge that samples
+``core_rst`` low and steps by the reset increment from then on. The RX BFM records the ``rx_clk``
+edge e that samples the word carrying the last bit of the first preamble byte, where the start
+mark is placed. The start beat leaves the clock-crossing FIFO at the second core edge after the
+first core edge that follows ``rx_clk`` edge e + 2, and the expected stamp is the time of that
+cycle plus ``RX_CORR``. The TX stamp is the time of the cycle in which the word with the start
+block's first bit is on ``tx_word``, because ``start_commit`` pulses with that word.
+
+Writes to the time unit are timed from the AXI4-Lite handshakes. A write whose address and data
+are both held at edge m is a request in cycle m + 1, and the model applies increment changes,
+SET, ADJUST and ``RX_CORR`` from the cycles the time specification gives for that request.
+
+The counters are read after every test that checks them and compared with the model or with the
+testbench's own counts. The table lists the counters beyond the feed, book, trigger, risk, MAC
+and parse counts above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counter
+     - Expected value
+   * - ``MAC_RX`` PREAMBLE, ERROR, CUT, ``PARSE`` FILTER_DROP
+     - The model's verdicts, and zero filter drops.
+   * - ``PCS_RX`` LOCK_LOSSES, ERRORED_BLOCKS
+     - Zero, except on ports a test impairs, where the test checks them itself.
+   * - ``PCS_TX`` FRAMES, ``ORD_PORT`` TX_FRAMES, HOST_FRAMES
+     - The frames the scoreboard matched on the port.
+   * - ``PCS_TX`` ABORTS, ``ORD_PORT`` ABORTS
+     - The aborted frames the scoreboard matched.
+   * - ``PCS_TX`` UNDERRUNS
+     - Zero.
+   * - ``HOST`` TXI_FRAMES, ``RISK`` GRANTED
+     - The host frames offered (session frames only for GRANTED).
+   * - ``ORD`` TXI_DISCARDS, REFUSED, ``RISK`` REFUSED
+     - Zero.
+   * - ``ORD`` LOG_ORDERS, ``HOST`` LOG_RECORDS
+     - The accepted orders, and two records for each.
+   * - ``HOST`` EVT_RECORDS, REJ_RECORDS, SLOW_FRAMES
+     - The model's events, rejects and slow-path frames.
+   * - ``FEED`` EVENTS_LOST, ``HOST`` EVT_MERGED, EVT_LOST, REJ_LOST, SLOW_DROPPED
+     - Zero. The sinks keep the queues from filling in these tests.
+
+``PCS_RX`` FIFO_DELETED and FIFO_EMPTY depend on the phase and rate of ``rx_clk``, and ``BOOK``
+STALL_CYCLES and WB_PEAK on the cycle of every book access. The transaction-level model cannot
+predict them, and they are not compared.
+
+Invariants
+~~~~~~~~~~
+
+The following are checked in every top-level test of both builds, and a violation names the
+order, record or message that broke it.
+
+* An abortable order whose trigger frame failed its FCS never leaves with a valid FCS. The
+  scoreboard compares every frame with the abortable orders it skips.
+* Risk state equals the accepted orders applied one at a time in order id order. The orders are
+  taken from the order log, not from the model, and replayed from the entries the host wrote.
+  Each must fit its limits (quantity, long or short position, notional) at its place in the
+  replay, and the final position and notional of every instrument traded are read back from the
+  risk table.
+* Each feed sequence number reaches decision at most once and in increasing order per venue, and
+  never inside a reported gap. Reject records carry the number, and the model maps each logged
+  order to its number after matching its key, price, quantity and trigger frame.
+* Each session's TCP sequence numbers stay contiguous across order and host frames, checked on
+  the frames as they leave, apart from the model.
 
 ``dv/scripts/check_tx.py`` reads every frame with tshark with FCS, IPv4 and TCP checksum
 validation on, checks the FCS again with Python's ``zlib.crc32``, and checks TCP sequence
@@ -143,8 +226,9 @@ Tests
    * - ``top_core_reset``
      - small
      - core_rst in mid-traffic. Ready and valid outputs must be low and every TX word must carry
-       0x00FF00FF during reset, an AXI4-Lite write offered in the last reset cycle must be taken
-       at the first edge after it, the RX fronts must stay locked, and the block must trade again
+       0x00FF00FF during reset. An AXI4-Lite write, an AXI4-Lite read and the first beat of a
+       raw host frame offered in the last reset cycle must be taken at the first edge after it.
+       The RX fronts must stay locked, the raw frame must be sent, and the block must trade again
        after it is programmed anew.
    * - ``top_rx_reset``
      - small
@@ -167,21 +251,58 @@ Tests
      - small
      - 2,000 frames of 1,498 bytes with 90 messages of 16 bytes on each feed port, as above.
 
+   * - ``top_ab_lead``
+     - small
+     - 200 packets led by line B with line A 20 us behind, then a quiet spell and 200 led by A.
+       The leader loses 6 % of its packets and spoils 3 % with a bad FCS, and the other line
+       loses 2 % others. No packet is lost on both lines, so there must be no gap, and the
+       spoiled packets that cover E must be tainted.
+   * - ``top_ab_hold``
+     - small
+     - Line B copies line A 20 us later and every tenth packet is lost on A. With HOLD at 3,000
+       cycles each loss leaves a gap before B can fill it (6 gaps), and with HOLD at 20,000
+       cycles B fills it, except one packet lost on both lines (1 gap).
+   * - ``top_ab_lead_bound``
+     - small
+     - Line B waits above E while line A is silent, with packets of 1,536 payload bytes (19 and
+       20 held) and of one row (925 and 926 held), MAX_LEN at 1,600 and HOLD out of reach. At
+       the lead bound A's copy of the missing packet must still be accepted, and one packet
+       beyond it the wait must end with a gap.
+   * - ``top_ab_lock_loss``
+     - small
+     - A run of invalid sync headers drops lock on line A inside a 1,486-byte packet that it is
+       delivering. The trade and the open filler must be shown and tainted and B's copy must be a
+       duplicate. While A hunts, a packet that waits on B must be released at once with a gap,
+       and after relock A's copies must be duplicates. LOCK_LOSSES must be 1 and ERRORED_BLOCKS
+       15 to 31, because the header that drops lock may or may not count as received in lock.
+   * - ``top_line_errors``
+     - small
+     - 300 packets led by B with A 10 us behind, ``rx_clk`` at +100 and -100 ppm, one bit flipped
+       in about one frame in seven on each line and in 40 idle blocks per port. The flips in
+       frames land in a filler message, so a spoiled frame must get VERDICT_FCS and change no
+       decision, and a spoiled idle block must count one errored block and nothing else. A one
+       bit gearbox slip on port 0 in a quiet spell must lose lock once and regain it, adding 15
+       to 31 errored blocks.
+
+   * - ``top_timestamps``
+     - small
+     - Orders and slow-path frames on line A in five spells, around writes of INCR_NS and
+       INCR_FRAC, RX_CORR (-37 and 250 ns), a SET, an ADJUST of -1,000 ns and a write with both
+       command bits. Every RX and TX stamp in the order log and every slow-path stamp must equal
+       the testbench's time, and so must TIME_HI:TIME_LO read before and after each spell.
+
 The requirement for the line-rate tests is 20,000 frames per port. The 64-byte test runs the full
-count. The 1,500-byte test runs 2,000 frames in CI because 20,000 take about 13 minutes. The full
-count is run with ``+frames=20000``, which was done by hand once and passed.
+count. The 1,500-byte test runs 2,000 frames in CI, and ``make test-long`` runs
+``top_line_rate_1500b_20k`` from ``dv/lists/long/top.tests`` with the full count.
 
 Not yet checked
 ~~~~~~~~~~~~~~~
 
-* The A/B corner cases with a deliberate lead of many packets, lock loss on one line and the
-  hold timer. ``top_random`` only has line B a little ahead with drops. The model releases a
-  waiting packet when the other line's head passes it or its own line holds 7 packets or more
-  than 158 rows, and does not model the HOLD timer or a line going down, so tests end before
-  the hold expires.
-* Slow-path frames on the host stream are collected but not compared.
 * 25G, abortable release by verdict prediction and the abort path, which are not built.
 * Exact prediction of window rejects when the peer window is small, token refill timing, queue
   and log room. Tests keep these limits out of reach except where the check is an invariant.
-* Bit errors and gearbox slips on a locked link, and ppm offsets on the order ports. The BFM
-  supports them, but no test enables them yet.
+* Event merging and lost records under a stalled host stream. The sinks keep every queue from
+  filling, so the counters of merged and lost records are only checked at zero.
+* Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
+  the model cannot follow. The impairment tests place their flips where the outcome is defined.
+* ppm offsets on the order ports.

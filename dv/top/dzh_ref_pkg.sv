@@ -328,6 +328,7 @@ package dzh_ref_pkg;
       for (int v = 0; v < NUM_VENUES; v++) begin
         expected[v] = 0;
         feed_enable[v] = 0;
+        hold[v] = 32226;
       end
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         queue_room[s] = 4;
@@ -419,8 +420,12 @@ package dzh_ref_pkg;
       int port = frame.port;
       frame_ids[port]++;
       frame.frame_id = frame_ids[port] - 1;
+      if (frame.corrupt && info.verdict == VERDICT_GOOD) info.verdict = VERDICT_FCS;
       verdicts[port][info.verdict]++;
-      if (port >= NUM_FEED_PORTS) return;
+      if (port >= NUM_FEED_PORTS) begin
+        to_host(frame, info.verdict);
+        return;
+      end
       if (info.reason == PR_FEED) begin
         info.reason = PR_NO_MATCH;
         foreach (filter_group[port][i])
@@ -428,15 +433,57 @@ package dzh_ref_pkg;
           info.reason = PR_FEED;
       end
       parse_count[port][info.reason]++;
-      if (info.reason != PR_FEED) return;
+      if (info.reason != PR_FEED) begin
+        to_host(frame, info.verdict);
+        return;
+      end
       judge(port / 2, port % 2, frame, info);
+    endfunction
+
+    // frames for the slow path, in each port's order
+    tb_frame slow_frames[NUM_PORTS][$];
+    int slow_verdicts[NUM_PORTS][$];
+
+    function automatic void to_host(tb_frame frame, int verdict);
+      slow_frames[frame.port].push_back(frame);
+      slow_verdicts[frame.port].push_back(verdict);
     endfunction
 
     // A/B arbitration over the packets held in each line's buffer, head first
     tb_frame  line_frames[NUM_VENUES][2][$];
     rx_info_t line_infos [NUM_VENUES][2][$];
 
+    // line capacity in rows of 32 bytes, hold time and line state
+    localparam int LINE_ROWS = 1024;
+    localparam int ADMIT_ROWS = 49;
+    localparam int FULL_ROWS = 926;
+    longint now;
+    longint head_since[NUM_VENUES][2];
+    int hold[NUM_VENUES];
+    bit line_down[NUM_VENUES][2];
+
+    // The testbench advances the model's clock every core cycle. A hold is timed from the end of
+    // the waiting frame, later than the design's judgment, so tests keep other traffic away
+    // from a hold expiry.
+    function automatic void tick(longint cycle);
+      now = cycle;
+      for (int v = 0; v < NUM_VENUES; v++)
+      for (int line = 0; line < 2; line++)
+      if (line_frames[v][line].size() > 0 && now - head_since[v][line] >= longint'(hold[v]))
+        service(v);
+    endfunction
+
+    function automatic void set_line_down(int venue, int line, bit down);
+      line_down[venue][line] = down;
+      service(venue);
+    endfunction
+
     function automatic void judge(int venue, int line, tb_frame frame, rx_info_t info);
+      if (line_rows(venue, line) > LINE_ROWS - ADMIT_ROWS) begin
+        dropped[venue]++;
+        return;
+      end
+      if (line_frames[venue][line].size() == 0) head_since[venue][line] = now;
       line_frames[venue][line].push_back(frame);
       line_infos[venue][line].push_back(info);
       service(venue);
@@ -451,10 +498,15 @@ package dzh_ref_pkg;
       return info.verdict == VERDICT_GOOD && !info.cut;
     endfunction
 
+    function automatic int packet_rows(rx_info_t info);
+      int length = info.payload_end - info.l4 - 8;
+      if (length > 1536) length = 1536;
+      return (length <= 32) ? 1 : (length + 31) / 32;
+    endfunction
+
     function automatic int line_rows(int venue, int line);
       int rows = 0;
-      foreach (line_infos[venue][line][i])
-      rows += (line_infos[venue][line][i].payload_end - line_infos[venue][line][i].l4 - 8 + 31) / 32;
+      foreach (line_infos[venue][line][i]) rows += packet_rows(line_infos[venue][line][i]);
       return rows;
     endfunction
 
@@ -477,12 +529,15 @@ package dzh_ref_pkg;
       end
       void'(line_frames[venue][line].pop_front());
       void'(line_infos[venue][line].pop_front());
+      head_since[venue][line] = now;
       return 1;
     endfunction
 
     function automatic bit released(int venue, int line);
       int other = 1 - line;
-      if (line_frames[venue][line].size() >= 7 || line_rows(venue, line) > 256 - 98) return 1;
+      if (line_rows(venue, line) >= FULL_ROWS) return 1;
+      if (now - head_since[venue][line] >= longint'(hold[venue])) return 1;
+      if (line_frames[venue][other].size() == 0 && line_down[venue][other]) return 1;
       return line_frames[venue][other].size() > 0 && head_good(
           venue, other
       ) && head_seq(
@@ -529,6 +584,31 @@ package dzh_ref_pkg;
       frame.frame_id = frame_ids[frame.port] - 1;
     endfunction
 
+    // a frame closed by a lock loss after its first kept bytes; it reaches the feed cut short
+    function automatic void rx_frame_broken(tb_frame frame, int kept);
+      tb_frame  shown = new();
+      rx_info_t info;
+      int port = frame.port;
+      shown.data = frame.data[0:kept-1];
+      shown.port = port;
+      shown.byte_time = frame.byte_time;
+      shown.sof_cycle = edge_after(frame.sof_late) + 2;
+      info = rx_parse(shown.data, max_frame);
+      frame_ids[port]++;
+      shown.frame_id = frame_ids[port] - 1;
+      verdicts[port][VERDICT_CUT]++;
+      if (port >= NUM_FEED_PORTS) return;
+      info.verdict = VERDICT_CUT;
+      if (info.reason == PR_FEED) begin
+        info.reason = PR_NO_MATCH;
+        foreach (filter_group[port][i])
+        if (filter_group[port][i] == info.ip_dst && filter_port[port][i] == info.dport)
+          info.reason = PR_FEED;
+      end
+      parse_count[port][info.reason]++;
+      if (info.reason == PR_FEED) judge(port / 2, port % 2, shown, info);
+    endfunction
+
     function automatic void feed_packet(int venue, tb_frame frame, rx_info_t info);
       int first = info.l4 + 8;
       int last = info.payload_end;
@@ -553,6 +633,7 @@ package dzh_ref_pkg;
         if (info.cut && (pos + 3 > last || pos + int'(get_be(data, pos, 2)) > last)) begin
           if (pos + 3 <= last && msg_seq >= start_e) begin
             messages[venue]++;
+            if (data[pos+2] >= NUM_TYPES || !active_types[venue][data[pos+2]].enable) unknown[venue]++;
             expected[venue] = msg_seq + 1;
             if (shown == 0) shown_first = msg_seq;
             shown++;
@@ -863,7 +944,7 @@ package dzh_ref_pkg;
       order.rule = rule_index;
       order.trig_port = frame.port;
       order.trig_frame = frame.frame_id;
-      order.trig_good = rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD;
+      order.trig_good = rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt;
       order.trigger = frame;
       order.timed = timed;
       orders[session].push_back(order);

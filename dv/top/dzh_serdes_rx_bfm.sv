@@ -23,6 +23,8 @@ module dzh_serdes_rx_bfm
   // frame bytes waiting in the gearbox for their sample time
   int              byte_bits    [$];
   tb_frame         byte_frames  [$];
+  int              sof_bits     [$];
+  tb_frame         sof_frames   [$];
 
   realtime         period;
 
@@ -39,8 +41,9 @@ module dzh_serdes_rx_bfm
     frame = null;
     rx_ipg[PORT] = 12;
 
-    // random phase against core_clk
-    #(real'($urandom_range(3000, 1)));
+    // random phase against core_clk unless a test set one at time zero
+    #1;
+    #((rx_phase_ps[PORT] != 0) ? real'(rx_phase_ps[PORT]) : real'($urandom_range(3000, 1)));
     forever begin
       period = CORE_PERIOD * (1.0 - rx_ppm[PORT] * 1.0e-6);
       #(period / 2.0) clk = ~clk;
@@ -51,6 +54,7 @@ module dzh_serdes_rx_bfm
     index = -1;
     if (frame != null) begin
       ctrl = 0;
+      if (frame_pos == 1) index = -2;
       if (frame_pos < 7) value = 8'h55;
       else if (frame_pos == 7) value = 8'hd5;
       else if (frame_pos - 8 < frame.data.size()) begin
@@ -61,6 +65,7 @@ module dzh_serdes_rx_bfm
         value = XC_TERM;
         rx_done.push_back(frame);
         frame = null;
+        rx_current[PORT] = null;
         rx_frames_sent[PORT]++;
         next_start = char_pos + rx_ipg[PORT];
 
@@ -77,10 +82,13 @@ module dzh_serdes_rx_bfm
         end
       end
       frame_pos++;
+      rx_current_pos[PORT] = frame_pos;
     end else if (char_pos % 4 == 0 && char_pos >= next_start && rx_queue[PORT].size() > 0 &&
                  $realtime >= rx_queue[PORT][0].send_time && rst == 0) begin
       frame = rx_queue[PORT].pop_front();
       frame_pos = 1;
+      rx_current[PORT] = frame;
+      rx_current_pos[PORT] = 0;
       ctrl = 1;
       value = XC_START;
     end else begin
@@ -141,10 +149,15 @@ module dzh_serdes_rx_bfm
     logic [255:0] block;
     int lanes[$];
     tb_frame owners[$];
+    int sof_lanes[$];
 
     for (int j = 0; j < 8; j++) begin
       tb_frame owner = frame;
       next_char(ctrl[j], value[j], index[j]);
+      if (index[j] == -2 && owner != null) begin
+        sof_frames.push_back(owner);
+        sof_lanes.push_back(j);
+      end
       if (index[j] >= 0 && owner != null) begin
         owners.push_back(owner);
         lanes.push_back(j);
@@ -152,7 +165,8 @@ module dzh_serdes_rx_bfm
     end
     encode(ctrl, value, sync, payload, pbyte);
 
-    // stream position of each frame byte's last bit
+    // stream position of each frame byte's last bit, and of the first preamble byte
+    foreach (sof_lanes[i]) sof_bits.push_back(gearbox_bits + 2 + 8 * pbyte[sof_lanes[i]] + 7);
     foreach (lanes[i]) begin
       byte_frames.push_back(owners[i]);
       byte_bits.push_back(gearbox_bits + 2 + 8 * pbyte[lanes[i]] + 7);
@@ -162,6 +176,28 @@ module dzh_serdes_rx_bfm
     for (int i = 0; i < 64; i++) begin
       scrambled[i] = payload[i] ^ scrambler[38] ^ scrambler[57];
       scrambler = {scrambler[56:0], scrambled[i]};
+    end
+
+    // A flip of scrambled bit 0 to 5 spoils bits b, b + 39 and b + 58 after the descrambler,
+    // all in this block, so a flip never reaches a neighbouring block.
+    if (sync == SYNC_DATA && owners.size() == 8 && owners[0] == owners[7] &&
+        owners[0].flip_first >= 0 && index[0] >= owners[0].flip_first &&
+        index[7] <= owners[0].flip_last) begin
+      scrambled[$urandom_range(5)] ^= 1'b1;
+      owners[0].flip_first = -1;
+      owners[0].corrupt = 1;
+    end else if (sync == SYNC_CTRL && payload[7:0] == 8'h1e && owners.size() == 0 &&
+                 rx_idle_flips[PORT] > 0 && $urandom_range(rx_idle_flip_odds[PORT]) == 0) begin
+      if ($urandom_range(3) == 0) sync = 2'b00;
+      else scrambled[$urandom_range(5)] ^= 1'b1;
+      rx_idle_flips[PORT]--;
+      rx_idle_flipped[PORT]++;
+    end
+
+    // a run of invalid sync headers drops lock without forming any control block
+    if (rx_bad_headers[PORT] > 0) begin
+      rx_bad_headers[PORT]--;
+      sync = $urandom_range(1) ? 2'b00 : 2'b11;
     end
 
     block = {190'd0, scrambled, sync};
@@ -178,6 +214,7 @@ module dzh_serdes_rx_bfm
       rst <= 1;
       rx_rst_cycles[PORT]--;
       frame = null;
+      rx_current[PORT] = null;
     end else begin
       rst <= 0;
     end
@@ -190,6 +227,7 @@ module dzh_serdes_rx_bfm
       gearbox >>= 1;
       gearbox_bits--;
       for (int i = 0; i < byte_bits.size(); i++) byte_bits[i]--;
+      for (int i = 0; i < sof_bits.size(); i++) sof_bits[i]--;
     end
 
     out = SERDES_W'(gearbox & ((256'd1 << width) - 1));
@@ -206,6 +244,15 @@ module dzh_serdes_rx_bfm
       owner.byte_time.push_back($realtime + period);
     end
     for (int i = 0; i < byte_bits.size(); i++) byte_bits[i] -= width;
+
+    // the start mark leaves the FIFO two core edges after the first core edge past edge e + 2
+    while (sof_bits.size() > 0 && sof_bits[0] < width) begin
+      automatic tb_frame owner = sof_frames.pop_front();
+      void'(sof_bits.pop_front());
+      owner.sof_time = $realtime + period;
+      owner.sof_late = $realtime + 3.0 * period;
+    end
+    for (int i = 0; i < sof_bits.size(); i++) sof_bits[i] -= width;
   end
 
 endmodule

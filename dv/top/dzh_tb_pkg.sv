@@ -31,6 +31,12 @@ package dzh_tb_pkg;
     longint  start_edge        = -1;
     bit      aborted;
     bit      bad_preamble;
+    realtime sof_time;
+    realtime sof_late;
+    longint  sof_cycle         = -1;
+    int      flip_first        = -1;
+    int      flip_last         = -1;
+    bit      corrupt;
   endclass
 
   // core edge counter, advanced with a nonblocking assignment so that every
@@ -56,12 +62,19 @@ package dzh_tb_pkg;
   // line side state shared with the port BFMs
   tb_frame rx_queue[NUM_PORTS][$];
   real rx_ppm[NUM_PORTS];
+  int rx_phase_ps[NUM_PORTS];
   int rx_ipg[NUM_PORTS];
   int rx_error_words[NUM_PORTS];
   int rx_slip[NUM_PORTS];
   int rx_rst_cycles[NUM_PORTS];
   bit rate_25g[NUM_PORTS];
   longint rx_frames_sent[NUM_PORTS];
+  tb_frame rx_current[NUM_PORTS];
+  int rx_current_pos[NUM_PORTS];
+  int rx_bad_headers[NUM_PORTS];
+  int rx_idle_flips[NUM_PORTS];
+  int rx_idle_flip_odds[NUM_PORTS];
+  longint rx_idle_flipped[NUM_PORTS];
   realtime edge_times[65536];
   tb_frame rx_done[$];
 

@@ -11,6 +11,7 @@ int host_ip_ofs[NUM_SESSIONS][$];
 int host_tcp_ofs[NUM_SESSIONS][$];
 logic [31:0] sent_seq[int];
 logic [15:0] sent_id[int];
+longint sent_edge[int];
 bit check_tx_frames = 1;
 int session_port_base = 20000;
 logic [31:0] default_peer_wnd = 32'd1000000;
@@ -215,10 +216,7 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
   int s = find_session(frame.data, frame.port);
   logic [31:0] seq;
   logic [15:0] id;
-  if (frame.aborted) begin
-    tb_error($sformatf("port %0d: aborted frame, no abort is expected", frame.port));
-    return 1;
-  end
+  if (frame.aborted) return score_aborted(frame, s);
   if (s < 0) begin
     tb_error($sformatf("port %0d: frame of no session: %s", frame.port, hex(frame.data)));
     return 1;
@@ -228,8 +226,16 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
 
   // the oldest expected order of the session, skipping abortable orders of bad triggers
   while (model.orders[s].size() > 0 && model.orders[s][0].mode == MODE_ABORTABLE &&
-           !model.orders[s][0].trig_good)
-  void'(model.orders[s].pop_front());
+           !model.orders[s][0].trig_good) begin
+    if (same_frame(frame.data, model.order_frame(model.orders[s][0], seq, id)))
+      tb_error($sformatf(
+               "invariant: order %0d left with a good FCS although its abortable trigger (port %0d frame %0d) failed",
+               model.orders[s][0].order_id,
+               model.orders[s][0].trig_port,
+               model.orders[s][0].trig_frame
+               ));
+    void'(model.orders[s].pop_front());
+  end
   if (model.orders[s].size() > 0) begin
     ref_order order = model.orders[s][0];
     bytes_t   expected = model.order_frame(order, seq, id);
@@ -237,9 +243,11 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
       void'(model.orders[s].pop_front());
       sent_seq[order.order_id] = seq;
       sent_id[order.order_id]  = id;
+      sent_edge[order.order_id] = frame.start_edge;
       model.snd_nxt[s] += model.payload_length(model.templates[s]);
       model.ipid[s]++;
       orders_sent++;
+      port_orders_sent[frame.port]++;
       if (order.timed && order.trigger.mark < order.trigger.byte_time.size()) begin
         order.trigger.mark_edge = edge_after(order.trigger.byte_time[order.trigger.mark]);
         latency.push_back(frame.start_edge - order.trigger.mark_edge);
@@ -267,6 +275,7 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
       model.snd_nxt[s] += expected.size() - host_tcp_ofs_len(expected);
       model.ipid[s]++;
       host_sent++;
+      port_host_sent[frame.port]++;
       return 1;
     end
   end
@@ -284,6 +293,47 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
              )
              ));
   else tb_error($sformatf("session %0d: unexpected frame %s", s, hex(frame.data)));
+  return 1;
+endfunction
+
+// An immediate order whose trigger failed may be aborted at its last FCS block. Its bytes up to
+// that block must match, and its sequence range and IPv4 ID return to the session.
+bit aborted_orders[int];
+int port_aborted[NUM_PORTS];
+
+function automatic bit score_aborted(tb_frame frame, int s);
+  ref_order order;
+  bytes_t expected;
+  int compare;
+  if (s < 0) begin
+    tb_error($sformatf("port %0d: aborted frame of no session: %s", frame.port, hex(frame.data)));
+    return 1;
+  end
+  while (model.orders[s].size() > 0 && model.orders[s][0].mode == MODE_ABORTABLE &&
+           !model.orders[s][0].trig_good)
+  void'(model.orders[s].pop_front());
+  if (model.orders[s].size() == 0 || model.orders[s][0].trig_good) begin
+    tb_error($sformatf("session %0d: aborted frame, no order with a failed trigger is due: %s", s,
+                       hex(frame.data)));
+    return 1;
+  end
+  order = model.orders[s][0];
+  expected = model.order_frame(order, model.snd_nxt[s], model.ipid[s]);
+  compare = frame.data.size() - 12;
+  if (compare > expected.size()) compare = expected.size();
+  for (int i = 0; i < compare; i++)
+  if (frame.data[i] != expected[i]) begin
+    tb_error($sformatf("session %0d order %0d: aborted frame %s, expected %s", s, order.order_id,
+                       hex(frame.data), hex(expected)));
+    break;
+  end
+  void'(model.orders[s].pop_front());
+  aborted_orders[order.order_id] = 1;
+  sent_seq[order.order_id] = model.snd_nxt[s];
+  sent_id[order.order_id] = model.ipid[s];
+  sent_edge[order.order_id] = frame.start_edge;
+  port_aborted[frame.port]++;
+  port_orders_sent[frame.port]++;
   return 1;
 endfunction
 
@@ -312,6 +362,8 @@ task automatic scoreboard();
           break;
         end
         waited[p] = 0;
+        if (p >= NUM_FEED_PORTS && !frame.aborted && find_session(frame.data, p) >= 0)
+          check_wire_seq(find_session(frame.data, p), frame);
         void'(tx_frames[p].pop_front());
       end
     end
@@ -345,6 +397,16 @@ task automatic check_log();
               model.templates[order.session]
           ))
         tb_error($sformatf("log copy record of order %0d: %s", id, hex(rec)));
+      if (beat[4] != rx_stamp(order.trigger.sof_cycle))
+        tb_error($sformatf(
+                 "log copy record of order %0d: RX timestamp %0d, expected %0d (trigger start beat in cycle %0d)",
+                 id,
+                 beat[4],
+                 rx_stamp(
+                     order.trigger.sof_cycle
+                 ),
+                 order.trigger.sof_cycle
+                 ));
       if (sent_seq.exists(id) && (beat[1][31:0] != sent_seq[id] || beat[1][47:32] != sent_id[id]))
         tb_error($sformatf(
                  "log copy record of order %0d: sequence %0d id %0d, sent %0d id %0d",
@@ -363,10 +425,23 @@ task automatic check_log();
       status[id]++;
       if (!copies.exists(id)) tb_error($sformatf("status record of order %0d before its copy", id));
       expected_status = model.all_orders[id].trig_good ? TXS_SENT :
-            (model.all_orders[id].mode == MODE_ABORTABLE ? TXS_ABORTED : TXS_UNCONFIRMED);
+            ((model.all_orders[id].mode == MODE_ABORTABLE || aborted_orders.exists(id)) ?
+             TXS_ABORTED : TXS_UNCONFIRMED);
       if (beat[0][17:16] != expected_status)
         tb_error($sformatf(
                  "order %0d: status %0d, expected %0d", id, beat[0][17:16], expected_status));
+
+      // start_commit pulses with the word on tx_word, from the edge that launches it
+      if (sent_edge.exists(id) && beat[1] != time_at(sent_edge[id]))
+        tb_error($sformatf(
+                 "log status record of order %0d: TX timestamp %0d, expected %0d (start block on tx_word from edge %0d)",
+                 id,
+                 beat[1],
+                 time_at(
+                     sent_edge[id]
+                 ),
+                 sent_edge[id]
+                 ));
     end else begin
       tb_error($sformatf("log record %0d of type %0d", r, rec[0]));
     end
@@ -512,6 +587,7 @@ task automatic check_counters();
   for (int s = 0; s < NUM_SESSIONS; s++)
     expect_counter(RISK_SESSION_REJECTS0 + 16'(4 * s), model.session_rejects[s], $sformatf(
                    "rejects of session %0d", s));
+  check_more_counters();
   foreach (counter_addr[i]) reg_expect(counter_addr[i], 32'(counter_value[i]), counter_name[i]);
   counter_addr.delete();
   counter_value.delete();
@@ -552,7 +628,10 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
     check_counters();
     check_events();
     check_rejects();
+    check_slow_path();
   end
+  check_risk_replay();
+  check_decision_order();
   if (u_axil.timeouts > 0)
     tb_error($sformatf("%0d AXI4-Lite handshakes timed out", u_axil.timeouts));
 
@@ -630,6 +709,7 @@ task automatic send_host_frame(input int session, input int payload_bytes);
   header[39:32] = 8'd34;
   for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
   foreach (f[i]) record.push_back(f[i]);
+  host_frames_offered++;
   host_expect[session].push_back(f);
   host_ip_ofs[session].push_back(14);
   host_tcp_ofs[session].push_back(34);
@@ -662,3 +742,375 @@ function automatic tb_frame renumber(tb_frame original, logic [63:0] seq);
   frame.data = with_fcs(data);
   return frame;
 endfunction
+
+// feed frames built in the testbench: line 0 is A and line 1 is B
+function automatic bytes_t trade_message(logic [31:0] key, logic signed [31:0] price,
+                                         logic [31:0] qty);
+  bytes_t m;
+  repeat (16) m.push_back(8'($urandom));
+  put_be(m, 0, 2, 16);
+  m[2] = 8'd3;
+  put_be(m, 3, 4, key);
+  put_be(m, 7, 4, price);
+  put_be(m, 11, 4, qty);
+  return m;
+endfunction
+
+// a message of type 7, which no table enables, of any length
+function automatic bytes_t filler_message(int length);
+  bytes_t m;
+  repeat (length) m.push_back(8'($urandom));
+  put_be(m, 0, 2, length);
+  m[2] = 8'd7;
+  return m;
+endfunction
+
+function automatic tb_frame feed_frame(int line, logic [63:0] seq, bytes_t messages[$]);
+  tb_frame frame = new();
+  bytes_t  f;
+  int      count = messages.size();
+  int      payload = 12;
+  for (int i = 0; i < messages.size(); i++) payload += messages[i].size();
+  repeat (42) f.push_back(0);
+  f[0] = 8'h01;
+  f[1] = 8'h00;
+  f[2] = 8'h5e;
+  f[3] = 8'h0a;
+  f[4] = 8'h01;
+  f[5] = 8'(line + 1);
+  put_be(f, 6, 6, 48'h02005e100001);
+  put_be(f, 12, 2, 16'h0800);
+  f[14] = 8'h45;
+  put_be(f, 16, 2, 28 + payload);
+  put_be(f, 18, 2, 16'($urandom));
+  f[22] = 8;
+  f[23] = 17;
+  put_be(f, 26, 4, 32'h0a010001 + line);
+  put_be(f, 30, 4, 32'hef0a0101 + line);
+  put_be(f, 24, 2, ~ones_sum(f, 14, 20));
+  put_be(f, 34, 2, 40000 + line);
+  put_be(f, 36, 2, 30001 + line);
+  put_be(f, 38, 2, 8 + payload);
+  repeat (12) f.push_back(0);
+  put_be(f, 42, 8, seq);
+  put_be(f, 50, 2, count);
+  for (int i = 0; i < messages.size(); i++)
+    for (int j = 0; j < messages[i].size(); j++) f.push_back(messages[i][j]);
+  while (f.size() < 60) f.push_back(0);
+  frame.data = with_fcs(f);
+  return frame;
+endfunction
+
+// the same frame with a bad FCS
+function automatic tb_frame bad_fcs(tb_frame good);
+  tb_frame frame = new();
+  frame.data = good.data;
+  frame.data[frame.data.size()-1] ^= 8'h01;
+  return frame;
+endfunction
+
+// a copy of a frame, for the other line or a second send
+function automatic tb_frame copy_frame(tb_frame original, int line);
+  tb_frame frame = new();
+  bytes_t  f = original.data[0:original.data.size()-5];
+  f[5] = 8'(line + 1);
+  put_be(f, 26, 4, 32'h0a010001 + line);
+  put_be(f, 30, 4, 32'hef0a0101 + line);
+  put_be(f, 24, 2, 0);
+  put_be(f, 24, 2, ~ones_sum(f, 14, 20));
+  put_be(f, 34, 2, 40000 + line);
+  put_be(f, 36, 2, 30001 + line);
+  frame.data = with_fcs(f);
+  return frame;
+endfunction
+
+task automatic wait_sent(input int port, input int cycles = 0);
+  while (rx_queue[port].size() > 0 || rx_current[port] != null) @(posedge core_clk);
+  repeat (cycles) @(posedge core_clk);
+endtask
+
+// session sequence numbers on the wire, from the frames alone
+logic [31:0] wire_next[NUM_SESSIONS];
+bit wire_started[NUM_SESSIONS];
+
+function automatic void check_wire_seq(int session, tb_frame frame);
+  int tcp = 14 + 4 * frame.data[14][3:0];
+  int length = int'(get_be(frame.data, 16, 2)) + 14 - tcp - 4 * frame.data[tcp+12][7:4];
+  logic [31:0] seq = 32'(get_be(frame.data, tcp + 4, 4));
+  if (wire_started[session] && seq != wire_next[session])
+    tb_error($sformatf(
+             "invariant: session %0d frame starts at sequence %0d, the previous frame ended at %0d: %s",
+             session,
+             seq,
+             wire_next[session],
+             hex(
+                 frame.data
+             )
+             ));
+  wire_started[session] = 1;
+  wire_next[session] = seq + 32'(length);
+endfunction
+
+// Risk state must equal the accepted orders applied one at a time in order id order, each
+// within the limits the running state allows. The orders come from the log, not from the model.
+task automatic check_risk_replay();
+  risk_instr_t state[int];
+  bit touched[int];
+  int last_id = -1;
+  foreach (risk_start[k]) state[k] = risk_start[k];
+  foreach (u_log.records[r]) begin
+    bytes_t rec = u_log.records[r];
+    logic [63:0] beat0, beat2, beat3;
+    int id, venue, instr, k;
+    bit side;
+    logic signed [31:0] price;
+    logic [31:0] qty, magnitude;
+    logic signed [33:0] position;
+    logic [64:0] notional;
+    limit_t limit;
+    if (rec.size() != 40 || rec[0] != 8'h01) continue;
+    beat0 = get_le(rec, 0, 8);
+    beat2 = get_le(rec, 16, 8);
+    beat3 = get_le(rec, 24, 8);
+    id = int'(beat0[63:32]);
+    venue = int'(beat0[18]);
+    side = beat0[17];
+    instr = int'(beat3[61:48]);
+    price = beat2[31:0];
+    qty = beat2[63:32];
+    if (id <= last_id)
+      tb_error($sformatf("invariant: log copy record of order %0d after order %0d", id, last_id));
+    last_id = id;
+    k = venue * 16384 + instr;
+    if (!state.exists(k)) state[k] = '{default: 0};
+    limit = model.get_limit(venue, state[k].profile);
+    position = (side == SIDE_BUY) ? $signed(34'(state[k].position)) + $signed({2'b0, qty}) :
+        $signed(34'(state[k].position)) - $signed({2'b0, qty});
+    magnitude = price[31] ? 32'(-price) : 32'(price);
+    notional = 65'(state[k].notional) + 65'(64'(magnitude) * 64'(qty));
+    if ((side == SIDE_BUY && position > $signed({2'b0, limit.max_long})) ||
+        (side != SIDE_BUY && position < -$signed({2'b0, limit.max_short})) ||
+        notional > 65'(limit.max_notional) || qty == 0 || qty > limit.max_qty)
+      tb_error($sformatf(
+               "invariant: order %0d (instrument %0d, side %0d, qty %0d) breaks its limits when applied after the orders before it",
+               id,
+               instr,
+               side,
+               qty
+               ));
+    state[k].position = 32'(position);
+    state[k].notional = notional[63:0];
+    touched[k] = 1;
+  end
+  foreach (touched[k]) begin
+    logic [255:0] entry;
+    int v = k / 16384;
+    int i = k % 16384;
+    tbl_read(TBL_RISK_INSTR, k, entry);
+    if ($signed(entry[31:0]) != state[k].position || entry[95:32] != state[k].notional)
+      tb_error($sformatf(
+               "invariant: instrument %0d of venue %0d holds position %0d notional %0d, the accepted orders give %0d and %0d",
+               i,
+               v,
+               $signed(
+                   entry[31:0]
+               ),
+               entry[95:32],
+               state[k].position,
+               state[k].notional
+               ));
+  end
+endtask
+
+// Every decided sequence number of a venue is decided once, in increasing order and never
+// inside a reported gap. Orders carry no feed number, so the model maps order ids to numbers.
+task automatic check_decision_order();
+  logic [63:0] last_order[NUM_VENUES];
+  logic [63:0] last_reject[NUM_VENUES];
+  bit seen_order[NUM_VENUES];
+  bit seen_reject[NUM_VENUES];
+  bit decided[logic [64:0]];
+  logic [63:0] gap_first[$], gap_count[$];
+  int gap_venue[$];
+  foreach (u_event.records[r]) begin
+    logic [63:0] beat0, beat1;
+    if (u_event.records[r].size() != 16) continue;
+    beat0 = get_le(u_event.records[r], 0, 8);
+    beat1 = get_le(u_event.records[r], 8, 8);
+    if (beat0[3:0] != FEV_GAP) continue;
+    gap_venue.push_back(int'(beat0[8]));
+    gap_first.push_back(beat1);
+    gap_count.push_back(64'(beat0[63:32]));
+  end
+  foreach (u_log.records[r]) begin
+    bytes_t rec = u_log.records[r];
+    logic [63:0] beat0, beat2, beat3, seq;
+    int id, venue;
+    ref_order order;
+    if (rec.size() != 40 || rec[0] != 8'h01) continue;
+    beat0 = get_le(rec, 0, 8);
+    beat2 = get_le(rec, 16, 8);
+    beat3 = get_le(rec, 24, 8);
+    id = int'(beat0[63:32]);
+    venue = int'(beat0[18]);
+    if (id >= model.all_orders.size()) continue;
+    order = model.all_orders[id];
+    if (order.key != beat3[31:0] || order.price != beat2[31:0] || order.qty != beat2[63:32] ||
+        order.trig_port != int'(beat0[22:20]) || 16'(order.trig_frame) != beat3[47:32])
+      continue;
+    seq = model.all_orders[id].seq;
+    if (seen_order[venue] && seq <= last_order[venue])
+      tb_error($sformatf("invariant: order %0d decided message %0d of venue %0d after message %0d",
+                         id, seq, venue, last_order[venue]));
+    if (decided.exists({1'(venue), seq}))
+      tb_error($sformatf("invariant: message %0d of venue %0d decided twice (order %0d)", seq,
+                         venue, id));
+    decided[{1'(venue), seq}] = 1;
+    seen_order[venue] = 1;
+    last_order[venue] = seq;
+  end
+  foreach (u_reject.records[r]) begin
+    logic [63:0] beat0, seq;
+    int venue;
+    if (u_reject.records[r].size() != 32) continue;
+    beat0 = get_le(u_reject.records[r], 0, 8);
+    seq = get_le(u_reject.records[r], 16, 8);
+    venue = int'(beat0[8]);
+    if (seen_reject[venue] && seq <= last_reject[venue])
+      tb_error($sformatf("invariant: reject record %0d decided message %0d of venue %0d after message %0d",
+                         r, seq, venue, last_reject[venue]));
+    if (decided.exists({1'(venue), seq}))
+      tb_error($sformatf("invariant: message %0d of venue %0d decided twice (reject record %0d)",
+                         seq, venue, r));
+    decided[{1'(venue), seq}] = 1;
+    seen_reject[venue] = 1;
+    last_reject[venue] = seq;
+  end
+  foreach (decided[key])
+    foreach (gap_first[g])
+      if (key[64] == 1'(gap_venue[g]) && key[63:0] >= gap_first[g] &&
+          key[63:0] - gap_first[g] < gap_count[g])
+        tb_error($sformatf(
+                 "invariant: message %0d of venue %0d decided and reported in the gap %0d to %0d",
+                 key[63:0],
+                 gap_venue[g],
+                 gap_first[g],
+                 gap_first[g] + gap_count[g] - 1
+                 ));
+endtask
+
+// counts of the host queues, order ports and line fronts
+int host_frames_offered;
+int raw_frames_offered;
+int port_orders_sent[NUM_PORTS];
+int port_host_sent[NUM_PORTS];
+bit port_impaired[NUM_PORTS];
+
+task automatic check_more_counters();
+  int slow_total = 0;
+  for (int v = 0; v < NUM_VENUES; v++)
+    expect_counter(venue_addr(8'(v), FEED_EVENTS_LOST), 0, "feed events lost");
+  for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+    expect_counter(port_addr(8'(p), MAC_RX_PREAMBLE), model.verdicts[p][VERDICT_PREAMBLE],
+                   "preamble errors");
+    expect_counter(port_addr(8'(p), MAC_RX_ERROR), model.verdicts[p][VERDICT_ERROR],
+                   "frames with an error");
+    expect_counter(port_addr(8'(p), MAC_RX_CUT), model.verdicts[p][VERDICT_CUT], "frames cut");
+    expect_counter(port_addr(8'(p), PARSE_FILTER_DROP), 0, "frames dropped by a filter action");
+    if (!port_impaired[p]) begin
+      expect_counter(port_addr(8'(p), PCS_RX_LOCK_LOSSES), 0, "lock losses");
+      expect_counter(port_addr(8'(p), PCS_RX_ERRORED_BLOCKS), 0, "errored blocks");
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    slow_total += model.slow_frames[p].size();
+    expect_counter(port_addr(8'(p), PCS_TX_FRAMES), port_orders_sent[p] + port_host_sent[p],
+                   "frames sent");
+    expect_counter(port_addr(8'(p), PCS_TX_ABORTS), port_aborted[p], "frames aborted");
+    expect_counter(port_addr(8'(p), PCS_TX_UNDERRUNS), 0, "underruns");
+  end
+  for (int o = 0; o < NUM_ORDER_PORTS; o++) begin
+    int p = NUM_FEED_PORTS + o;
+    expect_counter(port_addr(8'(p), ORD_PORT_TX_FRAMES), port_orders_sent[p] + port_host_sent[p],
+                   "order port frames");
+    expect_counter(port_addr(8'(p), ORD_PORT_HOST_FRAMES), port_host_sent[p], "order port host frames");
+    expect_counter(port_addr(8'(p), ORD_PORT_ABORTS), port_aborted[p], "order port aborts");
+  end
+  expect_counter(HOST_TXI_FRAMES, host_frames_offered + raw_frames_offered,
+                 "host frames passed to ord");
+  expect_counter(ORD_TXI_DISCARDS, 0, "host frames discarded");
+  expect_counter(ORD_REFUSED, 0, "host frames refused");
+  expect_counter(RISK_GRANTED, host_frames_offered, "host frame reservations");
+  expect_counter(RISK_REFUSED, 0, "host frame refusals");
+  expect_counter(ORD_LOG_ORDERS, model.all_orders.size(), "orders logged");
+  expect_counter(HOST_LOG_RECORDS, 2 * model.all_orders.size(), "log records");
+  expect_counter(HOST_EVT_RECORDS, model.events.size(), "event records");
+  expect_counter(HOST_EVT_MERGED, 0, "events merged");
+  expect_counter(HOST_EVT_LOST, 0, "events lost");
+  expect_counter(HOST_REJ_RECORDS, model.rejects.size(), "reject records");
+  expect_counter(HOST_REJ_LOST, 0, "reject records lost");
+  expect_counter(HOST_SLOW_FRAMES, slow_total, "slow-path frames");
+  expect_counter(HOST_SLOW_DROPPED, 0, "slow-path frames dropped");
+endtask
+
+// slow-path records against the model's frames for the host, port by port
+task automatic check_slow_path();
+  int next[NUM_PORTS];
+  foreach (u_slow.records[r]) begin
+    bytes_t rec = u_slow.records[r];
+    logic [63:0] beat0;
+    int port, length;
+    tb_frame expected;
+    int verdict;
+    bit same;
+    if (rec.size() < 16) begin
+      tb_error($sformatf("slow-path record %0d of %0d bytes", r, rec.size()));
+      continue;
+    end
+    beat0 = get_le(rec, 0, 8);
+    port = int'(beat0[2:0]);
+    length = int'(beat0[31:16]);
+    if (port >= NUM_PORTS || next[port] >= model.slow_frames[port].size()) begin
+      tb_error($sformatf("unexpected slow-path frame of port %0d: %s", port, hex(rec)));
+      continue;
+    end
+    expected = model.slow_frames[port][next[port]];
+    verdict = model.slow_verdicts[port][next[port]];
+    next[port]++;
+    same = length == expected.data.size() && rec.size() == 16 + length &&
+        beat0[11:8] == 4'(verdict) && beat0[15] == (verdict == VERDICT_GOOD) &&
+        beat0[47:32] == 16'(expected.frame_id);
+    for (int i = 0; same && i < length; i++) if (rec[16+i] != expected.data[i]) same = 0;
+    if (same && get_le(rec, 8, 8) != rx_stamp(expected.sof_cycle))
+      tb_error($sformatf(
+               "slow-path frame %0d of port %0d: RX timestamp %0d, expected %0d (start beat in cycle %0d)",
+               next[port] - 1,
+               port,
+               get_le(
+                   rec, 8, 8
+               ),
+               rx_stamp(
+                   expected.sof_cycle
+               ),
+               expected.sof_cycle
+               ));
+    if (!same)
+      tb_error($sformatf(
+               "slow-path frame %0d of port %0d: %s, expected frame %0d verdict %0d: %s",
+               next[port] - 1,
+               port,
+               hex(
+                   rec
+               ),
+               expected.frame_id,
+               verdict,
+               hex(
+                   expected.data
+               )
+               ));
+  end
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (next[p] != model.slow_frames[p].size())
+      tb_error($sformatf("port %0d: %0d slow-path frames, expected %0d", p, next[p],
+                         model.slow_frames[p].size()));
+endtask

@@ -165,6 +165,88 @@ task automatic wait_links(input int tries = 200);
     poll(port_addr(8'(p), PCS_RX_STATUS), 32'h10, 32'h10, tries, $sformatf("port %0d link", p));
 endtask
 
+// The time counter is zero in the cycle of the first edge that samples core_rst low and steps
+// by the reset increment of 3 ns and 0x1a6031a6 units of 2^-32 ns from then on.
+// Host writes split it into segments, each with its start cycle, its time there in units of
+// 2^-32 ns and its increment. RX_CORR is kept with the cycle from which it holds.
+longint time_start;
+longint segment_start[$];
+logic [95:0] segment_value[$];
+logic [63:0] segment_increment[$];
+longint correction_start[$];
+logic [31:0] correction_value[$];
+logic [63:0] increment_register;
+logic [95:0] load_register;
+
+function automatic void time_reset(longint release_edge);
+  time_start = release_edge;
+  increment_register = {32'd3, 32'h1a6031a6};
+  segment_start.delete();
+  segment_value.delete();
+  segment_increment.delete();
+  correction_start.delete();
+  correction_value.delete();
+  segment_start.push_back(release_edge);
+  segment_value.push_back(96'd0);
+  segment_increment.push_back(increment_register);
+  correction_start.push_back(release_edge);
+  correction_value.push_back(32'd0);
+  load_register = '0;
+endfunction
+
+function automatic logic [95:0] time_units(longint cycle);
+  int k = segment_start.size() - 1;
+  if (k < 0 || cycle <= time_start) return '0;
+  while (k > 0 && segment_start[k] > cycle) k--;
+  return segment_value[k] + 96'(cycle - segment_start[k]) * 96'(segment_increment[k]);
+endfunction
+
+function automatic logic [63:0] time_at(longint cycle);
+  logic [95:0] units = time_units(cycle);
+  return units[95:32];
+endfunction
+
+function automatic logic [63:0] rx_stamp(longint cycle);
+  int k = correction_start.size() - 1;
+  while (k > 0 && correction_start[k] > cycle) k--;
+  return time_at(cycle) + ((k < 0) ? 64'd0 : 64'($signed(correction_value[k])));
+endfunction
+
+// a write to the time unit, applied to the segments from its request cycle w
+task automatic time_write(input logic [15:0] addr, input logic [31:0] data);
+  longint w;
+  logic [95:0] value;
+  reg_write(addr, data);
+  w = ((u_axil.aw_edge > u_axil.w_edge) ? u_axil.aw_edge : u_axil.w_edge) + 1;
+  case (addr)
+    TS_INCR_NS, TS_INCR_FRAC: begin
+      if (addr == TS_INCR_NS) increment_register[63:32] = {24'd0, data[7:0]};
+      else increment_register[31:0] = data;
+      value = time_units(w + 2);
+      segment_start.push_back(w + 2);
+      segment_value.push_back(value);
+      segment_increment.push_back(increment_register);
+    end
+    TS_LOAD_LO: load_register[63:32] = data;
+    TS_LOAD_HI: load_register[95:64] = data;
+    TS_LOAD_FRAC: load_register[31:0] = data;
+    TS_CMD: begin
+      if (data[0]) value = load_register;
+      else if (data[1]) value = time_units(w + 3) + {load_register[95:32], 32'd0};
+      if (data[1:0] != 0) begin
+        segment_start.push_back(w + 3);
+        segment_value.push_back(value);
+        segment_increment.push_back(increment_register);
+      end
+    end
+    TS_RX_CORR: begin
+      correction_start.push_back(w + 1);
+      correction_value.push_back(data);
+    end
+    default: ;
+  endcase
+endtask
+
 // reset, table sweeps and RX lock before every test
 task automatic start_up();
   model = new();
@@ -172,6 +254,7 @@ task automatic start_up();
   for (int p = 0; p < NUM_PORTS; p++) rx_rst_cycles[p] = 16;
   repeat (32) @(posedge core_clk);
   core_rst <= 0;
+  time_reset(longint'(core_edge) + 1);
   repeat (4) @(posedge core_clk);
   wait_init();
   wait_links();
@@ -271,6 +354,9 @@ task automatic prog_limit(input int venue, input int profile, input limit_t limi
   tbl_write(TBL_LIMIT, venue * 256 + profile, entry);
 endtask
 
+// risk entries as the host wrote them, the start of the invariant replay
+risk_instr_t risk_start[int];
+
 task automatic prog_risk_instr(input int venue, input int instr, input risk_instr_t state);
   logic [255:0] entry = '0;
   entry[31:0] = state.position;
@@ -278,6 +364,7 @@ task automatic prog_risk_instr(input int venue, input int instr, input risk_inst
   entry[127:96] = state.ref_px;
   entry[135:128] = state.profile;
   model.risk_instr[venue][instr] = state;
+  risk_start[venue*16384+instr] = state;
   tbl_write(TBL_RISK_INSTR, venue * 16384 + instr, entry);
 endtask
 

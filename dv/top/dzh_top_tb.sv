@@ -218,10 +218,13 @@ module dzh_top_tb;
 
   // frames reach the model when they have ended on the wire
   always @(posedge core_clk) begin
+    if (model != null) model.now = longint'(core_edge);
     while (rx_done.size() > 0) begin
       automatic tb_frame frame = rx_done.pop_front();
+      frame.sof_cycle = edge_after(frame.sof_late) + 2;
       if (!frame.lost && model != null) model.rx_frame(frame);
     end
+    if (model != null) model.tick(longint'(core_edge));
   end
 
   string test_name;

@@ -336,6 +336,8 @@ task automatic test_core_reset();
   logic [1:0] resp;
   logic [31:0] data;
   longint release_edge;
+  bytes_t raw, raw_record;
+  logic [63:0] raw_header = '0;
   start_up();
   setup_trading(200, 1);
   always_fire_rules(200, 32'hffffff00);
@@ -355,15 +357,30 @@ task automatic test_core_reset();
     if (tx_word[p][31:0] !== 32'h00ff00ff)
       tb_error($sformatf("port %0d sends %h during core_rst", p, tx_word[p]));
   end
+  // a write, a read and a raw host frame all offered in the last reset cycle
+  for (int i = 0; i < 60; i++) raw.push_back(8'($urandom));
+  put_be(raw, 0, 6, 48'h0200000000fe);
+  put_be(raw, 6, 6, 48'h020000000001);
+  put_be(raw, 12, 2, 16'h88b5);
+  raw_header[2:0] = 3'(NUM_FEED_PORTS);
+  for (int i = 0; i < 8; i++) raw_record.push_back(raw_header[8*i+:8]);
+  foreach (raw[i]) raw_record.push_back(raw[i]);
   fork
     begin
       u_axil.write(HOST_SCRATCH, 32'hc0de0001, resp, 1);
+    end
+    begin
+      u_axil.read(HOST_ID, data, resp, 1);
+    end
+    begin
+      u_txi.send(raw_record, 1);
     end
     begin
       @(posedge core_clk);
       core_rst <= 0;
       @(posedge core_clk);
       release_edge = longint'(core_edge);
+      time_reset(release_edge);
     end
   join
   if (u_axil.aw_edge != release_edge || u_axil.w_edge != release_edge)
@@ -373,6 +390,12 @@ task automatic test_core_reset();
              u_axil.w_edge,
              release_edge
              ));
+  if (u_axil.ar_edge != release_edge)
+    tb_error($sformatf("read taken at edge %0d, the first edge after reset is %0d", u_axil.ar_edge,
+                       release_edge));
+  if (u_txi.first_edge != release_edge)
+    tb_error($sformatf("host frame beat taken at edge %0d, the first edge after reset is %0d",
+                       u_txi.first_edge, release_edge));
   reg_expect(HOST_SCRATCH, 32'hc0de0001, "scratch written in the first cycle after reset");
 
   // the RX fronts stayed locked, and the block works again once programmed anew
@@ -385,6 +408,26 @@ task automatic test_core_reset();
   session_port_base += 100;
   model = new();
   u_log.records.delete();
+  u_slow.records.delete();
+  u_event.records.delete();
+  u_reject.records.delete();
+  risk_start.delete();
+  foreach (wire_started[s]) wire_started[s] = 0;
+
+  // counters restarted at the reset, and the raw frame sent after it is the first of its port
+  orders_sent = 0;
+  host_sent = 0;
+  host_frames_offered = 0;
+  raw_frames_offered = 1;
+  foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
+  foreach (port_host_sent[p]) port_host_sent[p] = 0;
+  foreach (port_aborted[p]) port_aborted[p] = 0;
+  aborted_orders.delete();
+  port_host_sent[NUM_FEED_PORTS] = 1;
+  sent_seq.delete();
+  sent_id.delete();
+  sent_edge.delete();
+  latency.delete();
   wait_init();
   check_tx_frames = 1;
   setup_trading(200, 1);
@@ -473,6 +516,353 @@ task automatic test_line_rate(input string name);
     tb_error($sformatf("model took %0d packets of %0d", model.packets[0], count));
 endtask
 
+// A/B tests: trades on known keys fire orders, the others miss the book
+function automatic logic [31:0] missing_key();
+  int instr, rule;
+  logic [31:0] key;
+  do key = $urandom; while (model.lookup(0, key, instr, rule));
+  return key;
+endfunction
+
+function automatic tb_frame ab_packet(input int line, input logic [63:0] seq, input int trades,
+                                      input int known, input int payload = 0);
+  bytes_t messages[$];
+  int length = 12;
+  for (int i = 0; i < trades; i++) begin
+    logic [31:0] key = (i < known) ? instr_keys[$urandom_range(199)] : missing_key();
+    messages.push_back(trade_message(key, 32'($urandom_range(11000, 9000)), $urandom_range(9, 1)));
+    length += 16;
+  end
+  if (payload > length) messages.push_back(filler_message(payload - length));
+  return feed_frame(line, seq, messages);
+endfunction
+
+task automatic ab_setup();
+  start_up();
+  setup_trading(200, 1);
+  always_fire_rules(200, 32'h1 << 3);
+endtask
+
+task automatic set_hold(input int cycles);
+  reg_write(venue_addr(0, FEED_HOLD), cycles);
+  model.hold[0] = cycles;
+endtask
+
+function automatic logic [63:0] frame_count(tb_frame frame);
+  return get_be(frame.data, 50, 2);
+endfunction
+
+// the leader carries every packet first, the other line copies it a fixed lag later; the
+// leader loses some packets and spoils others, and the roles swap after a quiet spell
+task automatic test_ab_lead();
+  logic [63:0] seq = 1;
+  realtime spacing = 500ns;
+  realtime lag = 20us;
+  int count = 200;
+  ab_setup();
+  for (int phase = 0; phase < 2; phase++) begin
+    int leader = (phase == 0) ? 1 : 0;
+    realtime base = $realtime + 2us;
+    for (int i = 0; i < count; i++) begin
+      tb_frame lead_copy, lag_copy;
+      tb_frame frame = ab_packet(0, seq, $urandom_range(3, 1), (i % 10 == 3) ? 1 : 0);
+      int fate = $urandom_range(99);
+      lead_copy = (leader == 0) ? frame : copy_frame(frame, 1);
+      lag_copy = (leader == 0) ? copy_frame(frame, 1) : frame;
+      seq += frame_count(frame);
+      lead_copy.send_time = base + i * spacing;
+      lag_copy.send_time = base + lag + i * spacing;
+      // the leader loses 6 % and spoils 3 %, the lagging line loses 2 % others
+      if (fate >= 6) send_frame(leader, (fate >= 8 && fate < 11) ? bad_fcs(lead_copy) : lead_copy);
+      if (fate < 6 || fate >= 8) send_frame(1 - leader, lag_copy);
+    end
+    wait_sent(0, 3000);
+    wait_sent(1, 3000);
+  end
+  if (model.gaps[0] != 0) tb_error($sformatf("model reports %0d gaps, the case has none", model.gaps[0]));
+  if (model.tainted[0] == 0) tb_error("no spoiled packet was accepted, so the case missed it");
+endtask
+
+// line A leads and line B copies 20 us later; with HOLD at 3,000 cycles a packet lost on A
+// leaves a gap before B can fill it, and with HOLD at 20,000 cycles B fills it
+task automatic test_ab_hold();
+  logic [63:0] seq = 1;
+  realtime spacing = 1us;
+  realtime lag = 20us;
+  longint gaps_short;
+  ab_setup();
+  for (int phase = 0; phase < 2; phase++) begin
+    realtime base = $realtime + 2us;
+    set_hold(phase == 0 ? 3000 : 20000);
+    for (int i = 0; i < 60; i++) begin
+      tb_frame frame = ab_packet(0, seq, $urandom_range(3, 1), (i % 5 == 2) ? 1 : 0);
+      tb_frame copy = copy_frame(frame, 1);
+      seq += frame_count(frame);
+      frame.send_time = base + i * spacing;
+      copy.send_time = base + lag + i * spacing;
+      // every tenth packet is lost on A, and one packet is lost on both lines
+      if (i % 10 != 5) send_frame(0, frame);
+      if (i != 45) send_frame(1, copy);
+    end
+    wait_sent(0, 3000);
+    wait_sent(1, 3000);
+    if (phase == 0) gaps_short = model.gaps[0];
+  end
+  if (gaps_short != 6 || model.gaps[0] != 7)
+    tb_error($sformatf("model reports %0d and %0d gaps, the case needs 6 and 7", gaps_short,
+                       model.gaps[0] - gaps_short));
+endtask
+
+// line B waits above E while it fills: at the lead bound it is still held when A brings the
+// missing packet, one packet beyond the bound releases it with a gap
+task automatic test_ab_lead_bound();
+  logic [63:0] seq = 1;
+  longint gaps_before;
+  int held[4] = '{19, 20, 925, 926};
+  ab_setup();
+  set_hold(1000000);
+  for (int p = 0; p < 2; p++) begin
+    reg_write(port_addr(8'(p), MAC_RX_MAX_LEN), 1600);
+  end
+  model.max_frame = 1600;
+  for (int run = 0; run < 4; run++) begin
+    bit full = run < 2;
+    tb_frame missing = ab_packet(0, seq, 1, 1, full ? 1536 : 0);
+    tb_frame copies[$];
+    seq += frame_count(missing);
+    for (int i = 0; i < held[run]; i++) begin
+      tb_frame frame = ab_packet(1, seq, 1, (full || i % 25 == 0) ? 1 : 0, full ? 1536 : 0);
+      seq += frame_count(frame);
+      send_frame(1, frame);
+      if (i < 3) copies.push_back(copy_frame(frame, 0));
+    end
+    gaps_before = model.gaps[0];
+    wait_sent(1, 1000);
+    send_frame(0, missing);
+    foreach (copies[i]) send_frame(0, copies[i]);
+    wait_sent(0, 2000);
+    if (model.gaps[0] - gaps_before != ((run % 2 == 1) ? 1 : 0))
+      tb_error($sformatf("run %0d: model reports %0d gaps", run, model.gaps[0] - gaps_before));
+  end
+endtask
+
+// lock loss on line A inside a long packet, then B supplies the rest; while A has no lock, a
+// packet that waits on B is released at once
+task automatic test_ab_lock_loss();
+  logic [63:0] seq = 1;
+  tb_frame broken;
+  tb_frame later[$];
+  realtime base;
+  logic [31:0] losses, errored;
+  ab_setup();
+
+  // A leads by 10 us
+  base = $realtime + 2us;
+  for (int i = 0; i < 20; i++) begin
+    tb_frame frame = ab_packet(0, seq, 2, (i % 4 == 1) ? 1 : 0);
+    tb_frame copy = copy_frame(frame, 1);
+    seq += frame_count(frame);
+    frame.send_time = base + i * 1us;
+    copy.send_time = base + 10us + i * 1us;
+    send_frame(0, frame);
+    send_frame(1, copy);
+  end
+  wait_sent(0, 200);
+
+  // a trade and a 1,400-byte filler; lock falls in the filler, so the trade and the filler are
+  // shown, the filler is left open and the cut packet is tainted
+  broken = ab_packet(0, seq, 1, 1, 1440);
+  seq += frame_count(broken);
+  broken.lost = 1;
+  port_impaired[0] = 1;
+  send_frame(0, broken);
+  wait (rx_current[0] == broken && rx_current_pos[0] >= 500);
+  rx_bad_headers[0] = 3000;
+  model.rx_frame_broken(broken, 480);
+  send_frame(1, copy_frame(broken, 1));
+  repeat (300) @(posedge core_clk);
+  model.set_line_down(0, 0, 1);
+
+  // B alone while A hunts; the packet after a lost one is released at once
+  for (int i = 0; i < 8; i++) begin
+    tb_frame frame = ab_packet(1, seq, 2, (i % 3 == 0) ? 1 : 0);
+    seq += frame_count(frame);
+    if (i != 3) send_frame(1, frame);
+    later.push_back(copy_frame(frame, 0));
+  end
+  wait_sent(1, 200);
+  while (rx_bad_headers[0] > 0) @(posedge core_clk);
+  poll(port_addr(0, PCS_RX_STATUS), 32'h10, 32'h10, 2000, "port 0 link after the header errors");
+  model.set_line_down(0, 0, 0);
+
+  // A relocked: its copies are duplicates, including the one reported as a gap
+  foreach (later[i]) send_frame(0, later[i]);
+  wait_sent(0, 500);
+  base = $realtime + 1us;
+  for (int i = 0; i < 10; i++) begin
+    tb_frame frame = ab_packet(0, seq, 2, (i % 3 == 0) ? 1 : 0);
+    tb_frame copy = copy_frame(frame, 1);
+    seq += frame_count(frame);
+    frame.send_time = base + i * 1us;
+    copy.send_time = base + 5us + i * 1us;
+    send_frame(0, frame);
+    send_frame(1, copy);
+  end
+  wait_sent(1, 3000);
+
+  reg_read(port_addr(0, PCS_RX_LOCK_LOSSES), losses);
+  reg_read(port_addr(0, PCS_RX_ERRORED_BLOCKS), errored);
+  if (losses != 1) tb_error($sformatf("port 0 counted %0d lock losses, expected 1", losses));
+  if (errored < 15 || errored > 31)
+    tb_error($sformatf("port 0 counted %0d errored blocks, expected 15 to 31", errored));
+  if (model.gaps[0] != 1) tb_error($sformatf("model reports %0d gaps, the case needs 1", model.gaps[0]));
+  if (model.tainted[0] != 1)
+    tb_error($sformatf("model reports %0d tainted packets, the case needs 1", model.tainted[0]));
+endtask
+
+// bit errors in frames and idles with rx_clk at +-100 ppm, then a gearbox slip on port 0
+task automatic test_line_errors();
+  logic [63:0] seq = 1;
+  logic [31:0] losses, errored;
+  int flipped = 0;
+  ab_setup();
+  rx_ppm[0] = 100.0;
+  rx_ppm[1] = -100.0;
+  port_impaired[0] = 1;
+  port_impaired[1] = 1;
+  for (int p = 0; p < 2; p++) begin
+    rx_idle_flips[p] = 40;
+    rx_idle_flip_odds[p] = 60;
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    realtime base = $realtime + 2us;
+    tb_frame sent[$];
+    for (int i = 0; i < 150; i++) begin
+      int trades = $urandom_range(2, 1);
+      tb_frame frame = ab_packet(1, seq, trades, (i % 6 == 1) ? 1 : 0, 12 + 16 * trades + 200);
+      tb_frame copy = copy_frame(frame, 0);
+      int filler = 54 + 16 * trades;
+      seq += frame_count(frame);
+      frame.send_time = base + i * 400ns;
+      copy.send_time = base + 10us + i * 400ns;
+      // the flips land in the filler body, whose bytes no table reads
+      if ($urandom_range(6) == 0) begin
+        frame.flip_first = filler + 3;
+        frame.flip_last = filler + 199;
+      end
+      if ($urandom_range(6) == 0) begin
+        copy.flip_first = filler + 3;
+        copy.flip_last = filler + 199;
+      end
+      send_frame(1, frame);
+      send_frame(0, copy);
+      sent.push_back(frame);
+      sent.push_back(copy);
+    end
+    wait_sent(0, 2000);
+    wait_sent(1, 2000);
+    foreach (sent[i]) if (sent[i].flip_last >= 0 && !sent[i].corrupt)
+      tb_error("a frame error was not placed");
+    foreach (sent[i]) flipped += sent[i].corrupt;
+
+    // a slip of one bit on port 0 in a quiet spell; lock must come back
+    if (phase == 0) begin
+      rx_idle_flips[0] = 0;
+      rx_slip[0] = 1;
+      repeat (2000) @(posedge core_clk);
+      poll(port_addr(0, PCS_RX_STATUS), 32'h10, 32'h10, 2000, "port 0 link after a slip");
+      reg_read(port_addr(0, PCS_RX_LOCK_LOSSES), losses);
+      if (losses != 1) tb_error($sformatf("port 0 counted %0d lock losses after a slip", losses));
+      rx_idle_flips[0] = 20;
+    end
+  end
+
+  reg_read(port_addr(1, PCS_RX_ERRORED_BLOCKS), errored);
+  if (errored != rx_idle_flipped[1])
+    tb_error($sformatf("port 1 counted %0d errored blocks, %0d idle blocks were spoiled", errored,
+                       rx_idle_flipped[1]));
+  reg_read(port_addr(0, PCS_RX_ERRORED_BLOCKS), errored);
+  if (errored < rx_idle_flipped[0] + 15 || errored > rx_idle_flipped[0] + 31)
+    tb_error($sformatf("port 0 counted %0d errored blocks, expected %0d spoiled idles and 15 to 31 after the slip",
+                       errored, rx_idle_flipped[0]));
+  reg_read(port_addr(0, PCS_RX_LOCK_LOSSES), losses);
+  if (losses != 1) tb_error($sformatf("port 0 counted %0d lock losses, expected 1", losses));
+  reg_read(port_addr(1, PCS_RX_LOCK_LOSSES), losses);
+  if (losses != 0) tb_error($sformatf("port 1 counted %0d lock losses, expected 0", losses));
+  $display("%0d frames and %0d idle blocks spoiled", flipped, rx_idle_flipped[0] + rx_idle_flipped[1]);
+  if (flipped < 20) tb_error("too few frames were spoiled");
+endtask
+
+// a feed frame of line A sent to a group no filter holds, so it goes to the slow path
+function automatic tb_frame host_bound_frame(logic [63:0] seq);
+  tb_frame frame = ab_packet(0, seq, 1, 0);
+  bytes_t  f = frame.data[0:frame.data.size()-5];
+  put_be(f, 30, 4, 32'hef630001);
+  put_be(f, 24, 2, 0);
+  put_be(f, 24, 2, ~ones_sum(f, 14, 20));
+  frame.data = with_fcs(f);
+  return frame;
+endfunction
+
+// TIME_LO read in request cycle r returns T(r), and TIME_HI the bits captured with it
+task automatic check_time_read();
+  logic [31:0] low, high;
+  logic [63:0] expected;
+  reg_read(TS_TIME_LO, low);
+  expected = time_at(u_axil.ar_edge + 1);
+  reg_read(TS_TIME_HI, high);
+  if ({high, low} != expected)
+    tb_error($sformatf("TIME_HI:TIME_LO read %0d, expected %0d", {high, low}, expected));
+endtask
+
+// stamps of orders and slow-path frames through increment changes, a set, an adjust and RX_CORR
+task automatic test_timestamps();
+  logic [63:0] seq = 1;
+  ab_setup();
+  for (int phase = 0; phase < 5; phase++) begin
+    realtime base = $realtime + 1us;
+    case (phase)
+      1: begin
+        time_write(TS_INCR_NS, 2);
+        time_write(TS_INCR_FRAC, 32'h9abcdef0);
+        time_write(TS_RX_CORR, 32'hffffffdb);
+      end
+      2: begin
+        time_write(TS_LOAD_HI, 32'h00001234);
+        time_write(TS_LOAD_LO, 32'h89abcdef);
+        time_write(TS_LOAD_FRAC, 32'h00000005);
+        time_write(TS_CMD, 32'h1);
+      end
+      3: begin
+        time_write(TS_LOAD_HI, 32'hffffffff);
+        time_write(TS_LOAD_LO, 32'hfffffc18);
+        time_write(TS_CMD, 32'h2);
+        time_write(TS_RX_CORR, 32'd250);
+      end
+      4: begin
+        time_write(TS_INCR_NS, 3);
+        time_write(TS_INCR_FRAC, 32'h1a6031a6);
+        time_write(TS_LOAD_HI, 32'h0);
+        time_write(TS_LOAD_LO, 32'd77);
+        time_write(TS_CMD, 32'h3);
+      end
+      default: ;
+    endcase
+    check_time_read();
+    for (int i = 0; i < 12; i++) begin
+      tb_frame frame = ab_packet(0, seq, 1, (i % 2 == 0) ? 1 : 0);
+      tb_frame other = host_bound_frame(0);
+      seq += frame_count(frame);
+      frame.send_time = base + i * 700ns;
+      other.send_time = base + i * 700ns + 350ns;
+      send_frame(0, frame);
+      send_frame(0, other);
+    end
+    wait_sent(0, 1500);
+    check_time_read();
+  end
+endtask
+
 initial begin
   core_rst = 1;
   @(posedge core_clk);
@@ -480,6 +870,12 @@ initial begin
     "main_path": test_main_path();
     "rx_cases": test_rx_cases();
     "random": test_random();
+    "ab_lead": test_ab_lead();
+    "ab_hold": test_ab_hold();
+    "ab_lead_bound": test_ab_lead_bound();
+    "ab_lock_loss": test_ab_lock_loss();
+    "line_errors": test_line_errors();
+    "timestamps": test_timestamps();
     "latency": test_latency();
     "reg_sweep": test_reg_sweep();
     "same_instrument": test_same_instrument();

@@ -146,11 +146,31 @@ The index is venue x 16384 + instrument.
    * - 255:192
      - Zero
 
-A state access waits for a cycle in which no message of the venue is between its key and its
-update, and no key lands. A write also waits until the write buffer of its bank has four free
-entries. A read then returns the state that the next message on the instrument would see, and a
-write is seen by every message whose key lands after the ack. Such cycles come at every frame
-gap of a busy feed, so an access waits at most about one frame time.
+A state read takes the bank read port in a cycle in which no lookup result hits. It returns the
+state after every update made up to that cycle, which is the state some message of the
+instrument saw or will see.
+
+A state write is placed in the write buffer in a cycle with no update, with no message of the same
+instrument in the cycle after its lookup hit, and with four free entries in the write buffer of its
+bank. When the message of that instrument whose state was read last is still open, its update is
+made on the written state instead of the state it read. Every message therefore sees either the
+whole state before the write or the whole written state with the updates of later messages, and
+no update that began before the write can undo it.
+
+Table access bound
+
+
+A bucket, state or rule request that has waited HOST_PATIENCE = 16 cycles for its slot holds
+``msg.stall`` high until it is served. The book watches the rule requests of its venue for this,
+because dzh_trig serves them in a cycle with no lookup hit. Once INIT_DONE is set, every request of
+TBL_HASH0, TBL_HASH1, TBL_BOOK_STATE or TBL_RULE of the venue is acknowledged no later than
+40 cycles after its request cycle, whatever the traffic. In the worst case the feed is held from
+17 cycles after the request, the last key lands two cycles later, the pipeline is empty four
+cycles after that and the write buffer has drained to four entries within four more cycles.
+
+The hold costs the messages of the venue a few cycles of delay, so triggers that meet a held
+table access are late by that much. A request served within its first 16 cycles, as in a feed
+with frame gaps, does not hold the feed.
 
 State banks and the write buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -174,7 +194,7 @@ Flow control
 
 ``msg.stall`` is a register output. It is high while the write buffer of some bank could
 overflow if every message already past its key, and the keys that can still land, were to
-update that bank. The book relies on the feed showing no key from the second cycle after a cycle
+update that bank, and while a table request holds the feed as described above. The book relies on the feed showing no key from the second cycle after a cycle
 with ``msg.stall`` high, for as long as it stays high. Fields and ends of messages whose key has
 landed may continue during a stall. The book never drops a message.
 
@@ -211,6 +231,11 @@ cleared by core_rst.
      - Cycles with msg.stall high after the sweep.
    * - WB_PEAK
      - Highest occupancy of any bank write buffer since reset.
+
+A reference model can predict LOOKUPS and MISSES. It cannot predict STALL_CYCLES and WB_PEAK,
+because they depend on which copy each read is steered to, on the cycles in which each copy
+drains its write buffer and on the timing of table requests, none of which are visible at the
+unit's ports.
 
 Latency
 ^^^^^^^

@@ -29,6 +29,10 @@ module dzh_book
   localparam logic [1:0] VENUE_INDEX = 2'(VENUE);
   localparam logic [WB_COUNT_W-1:0] HOST_WRITE_ROOM = WB_COUNT_W'(WB_ENTRIES - 4);
   localparam logic [WB_COUNT_W+1:0] STALL_LIMIT = (WB_COUNT_W + 2)'(WB_ENTRIES - STALL_SLACK);
+  // cycles a table request may wait for a free slot before the feed is held for it
+  localparam int HOST_PATIENCE = 16;
+  localparam int AGE_W = $clog2(HOST_PATIENCE + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(HOST_PATIENCE);
 
   typedef struct packed {
     logic [4:1][PRICE_W-1:0] value;
@@ -234,6 +238,8 @@ module dzh_book
   logic            [INSTR_W-1:0] update_instr;
   dzh_book_state_t               update_base;
   logic                          update_write;
+  dzh_book_state_t               host_state;
+  logic                          state_host_write;
 
   assign direct_update = state_valid && snap.closed;
   assign pending_fire  = pending_valid && snap.closed;
@@ -250,6 +256,8 @@ module dzh_book
       pending_tag   <= state_tag;
       pending_instr <= state_instr;
       pending_state <= message_state;
+    end else if (state_host_write && pending_valid && pending_instr == INSTR_W'(host_entry)) begin
+      pending_state <= host_state;
     end
   end
 
@@ -290,9 +298,9 @@ module dzh_book
   logic              host_mine;
   logic              host_in_range;
   logic              host_is_state;
-  logic              pipeline_idle;
+  logic              host_state_busy;
+  logic              host_state_room;
   logic              state_host_read;
-  logic              state_host_write;
   logic              state_host_done;
   logic              state_host_read_q;
   logic [       1:0] state_host_bank_q;
@@ -322,15 +330,51 @@ module dzh_book
 
   assign host_is_state = host_table == TBL_BOOK_STATE;
   assign host_in_range = {1'b0, host_entry} < (host_is_state ? INSTR_LIMIT : BUCKET_LIMIT);
-  assign pipeline_idle = !key_now && lookup_busy == '0 && !result_valid && !state_valid &&
-      !pending_valid;
   assign range_done = host_valid && init_done && !host_in_range;
   assign hash_host_valid = host_valid && init_done && host_in_range && !host_is_state;
+
+  // A state write goes in between the state read and the update of the message in flight on
+  // its instrument. The state that message read is replaced by the written one, so the update
+  // lands on the new state and never writes back a copy of the old one.
+  assign host_state_busy = state_valid && state_instr == INSTR_W'(host_entry);
+  assign host_state_room = bank_occupancy[host_entry[1:0]] <= HOST_WRITE_ROOM;
   assign state_host_read = host_valid && init_done && host_in_range && host_is_state &&
-      pipeline_idle && !host_write;
+      !host_write && !lookup_hit;
   assign state_host_write = host_valid && init_done && host_in_range && host_is_state &&
-      pipeline_idle && host_write && bank_occupancy[host_entry[1:0]] <= HOST_WRITE_ROOM;
+      host_write && !update_write && !host_state_busy && host_state_room;
   assign host_accept = range_done || hash_host_accept || state_host_read || state_host_write;
+
+  // a request that keeps finding its slot taken holds the feed until it is served; rule
+  // requests are followed too, because the rule RAM is read by every lookup hit
+  logic             rule_mine;
+  logic             rule_valid;
+  logic [AGE_W-1:0] host_age;
+  logic             host_hold;
+
+  assign rule_mine = tbl.req.valid && tbl.req.index[15:14] == VENUE_INDEX &&
+      dzh_table_e'(tbl.req.table_id) == TBL_RULE;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rule_valid <= 1'b0;
+    end else if (rule_mine) begin
+      rule_valid <= 1'b1;
+    end else if (init_done && !lookup_hit) begin
+      rule_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      host_age <= '0;
+    end else if (host_mine || rule_mine || !(host_valid || rule_valid) || !init_done) begin
+      host_age <= '0;
+    end else if (host_age != AGE_LIMIT) begin
+      host_age <= host_age + 1'b1;
+    end
+  end
+
+  assign host_hold = host_age == AGE_LIMIT && (host_valid || rule_valid);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -343,8 +387,6 @@ module dzh_book
   end
 
   // bank access of this cycle
-  dzh_book_state_t host_state;
-
   always_comb begin
     for (int w = 0; w < 6; w++) begin
       host_state[32*(5-w)+:32] = host_wdata[32*w+:32];
@@ -409,7 +451,7 @@ module dzh_book
 
   always_comb begin
     unknown_bank = 3'(key_now) + 3'(lookup_busy[0]) + 3'(lookup_busy[1]);
-    stall_next   = !init_done && !sweep_last;
+    stall_next   = (!init_done && !sweep_last) || host_hold;
     for (int unsigned b = 0; b < BANKS; b++) begin
       known_bank[b] = 3'(lookup_hit && result_instr[1:0] == 2'(b)) +
           3'(state_valid && state_instr[1:0] == 2'(b)) +

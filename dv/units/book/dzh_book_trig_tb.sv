@@ -7,6 +7,8 @@ module dzh_book_trig_tb;
   localparam int PREFETCH_DELAY = 3;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int BEAT_BYTES = 16;
+  // longest wait of a table request for its ack once the tables are initialised
+  localparam int HOST_BOUND = 40;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -478,6 +480,8 @@ module dzh_book_trig_tb;
   seen_decision_t seen_decisions [$];
   seen_prefetch_t seen_prefetches[$];
   bit             init_seen;
+  book_t          seen_states    [$];
+  bit             state_due;
 
   function automatic void sample_outputs();
     for (int lane = 0; lane < MSG_SLOTS; lane++) begin
@@ -490,6 +494,17 @@ module dzh_book_trig_tb;
     if (u_dec.pre[0].valid === 1'b1) begin
       seen_prefetches.push_back('{int'(cycle), u_dec.pre[0]});
     end
+    if (state_due) begin
+      seen_states.push_back('{
+          u_book_link.state.bid_px,
+          u_book_link.state.bid_qty,
+          u_book_link.state.ask_px,
+          u_book_link.state.ask_qty,
+          u_book_link.state.last_px,
+          u_book_link.state.last_qty
+      });
+    end
+    state_due = u_book_link.valid === 1'b1 && u_book_link.hit === 1'b1;
     stall_earlier = stall_before;
     stall_before = stall_seen;
     stall_seen = u_msg.stall === 1'b1;
@@ -530,6 +545,8 @@ module dzh_book_trig_tb;
   endtask
 
   int table_wait_max;
+  int table_last_issue;
+  int table_last_ack;
 
   task automatic table_access(bit write, dzh_table_e table_id, int index, logic [255:0] data,
                               output logic [255:0] rdata);
@@ -540,6 +557,7 @@ module dzh_book_trig_tb;
     u_tbl.req.table_id = table_id;
     u_tbl.req.index    = TBL_IDX_W'(index);
     u_tbl.req.wdata    = data;
+    table_last_issue   = int'(cycle);
     waited = 0;
     rdata  = '0;
     step();
@@ -548,7 +566,12 @@ module dzh_book_trig_tb;
       waited++;
       if (u_tbl.rsp[TBL_T_BOOK].ack === 1'b1 || u_tbl.rsp[TBL_T_TRIG].ack === 1'b1) begin
         rdata = u_tbl.rsp[TBL_T_BOOK].rdata | u_tbl.rsp[TBL_T_TRIG].rdata;
+        table_last_ack = int'(cycle);
         if (waited > table_wait_max) table_wait_max = waited;
+        if (init_seen && waited > HOST_BOUND) begin
+          fail($sformatf("table %0d index %0d acknowledged after %0d cycles", table_id, index,
+                         waited));
+        end
         break;
       end
       if (waited > 4096) begin
@@ -1238,6 +1261,416 @@ module dzh_book_trig_tb;
     check_state(100, 16, 1);
   endtask
 
+
+  // Table writes while keys land in every cycle at 25G. Moved keys and rewritten rules may
+  // show the old or the new entry, switching once; a state written under traffic must fit in
+  // the message order of its instrument as one whole entry.
+  localparam int MOVES = 8;
+  localparam int WRITTEN = 4;
+  localparam int REWRITES = 6;
+
+  bit [31:0] move_key     [MOVES];
+  int        move_issue   [MOVES];
+  int        move_ack     [MOVES];
+  int        rule_issue   [MOVES];
+  int        rule_ack     [MOVES];
+  rule_t     rule_old     [MOVES];
+  rule_t     rule_new     [MOVES];
+  bit [31:0] written_key  [WRITTEN];
+  book_t     written_value[WRITTEN][REWRITES];
+  book_t     written_start[WRITTEN];
+  int        written_count[WRITTEN];
+  int        host_accesses;
+  int        written_inside;
+  bit        traffic_check;
+
+  function automatic int move_instr(int n, bit moved);
+    return moved ? 200 + n : 100 + n;
+  endfunction
+
+  function automatic int move_rule(int n, bit moved);
+    return moved ? 120 + n : 100 + n;
+  endfunction
+
+  function automatic book_t apply_message(int k, book_t prior);
+    book_t updated;
+    updated = prior;
+    if (message_malformed[k]) return updated;
+    case (message_op[k])
+      BOOK_OP_BID: begin
+        if (message_has[k][1]) updated.bid_px = message_field[k][1][31:0];
+        if (message_has[k][2]) updated.bid_qty = message_field[k][2][31:0];
+      end
+      BOOK_OP_ASK: begin
+        if (message_has[k][1]) updated.ask_px = message_field[k][1][31:0];
+        if (message_has[k][2]) updated.ask_qty = message_field[k][2][31:0];
+      end
+      BOOK_OP_TRADE: begin
+        if (message_has[k][1]) updated.last_px = message_field[k][1][31:0];
+        if (message_has[k][2]) updated.last_qty = message_field[k][2][31:0];
+      end
+      BOOK_OP_QUOTE: begin
+        if (message_has[k][1]) updated.bid_px = message_field[k][1][31:0];
+        if (message_has[k][2]) updated.bid_qty = message_field[k][2][31:0];
+        if (message_has[k][3]) updated.ask_px = message_field[k][3][31:0];
+        if (message_has[k][4]) updated.ask_qty = message_field[k][4][31:0];
+      end
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  function automatic logic [255:0] encode_state(book_t s);
+    return {64'd0, s.last_qty, s.last_px, s.ask_qty, s.ask_px, s.bid_qty, s.bid_px};
+  endfunction
+
+  function automatic book_t random_state();
+    return '{$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic void set_move(int n, bit moved);
+    for (int t = 0; t < 2; t++) begin
+      int b;
+      b = bucket_of(t, move_key[n]);
+      for (int w = 0; w < HASH_WAYS; w++) begin
+        if (table_model[t][b][w].valid && table_model[t][b][w].key == move_key[n]) begin
+          table_model[t][b][w].instr = move_instr(n, moved);
+          table_model[t][b][w].rule  = move_rule(n, moved);
+          bucket_dirty[t][b] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int find_bucket(bit [31:0] key, output int t);
+    for (t = 0; t < 2; t++) begin
+      int b;
+      b = bucket_of(t, key);
+      for (int w = 0; w < HASH_WAYS; w++) begin
+        if (table_model[t][b][w].valid && table_model[t][b][w].key == key) return b;
+      end
+    end
+    t = 0;
+    return -1;
+  endfunction
+
+  // host side during the stream, every kind of access in a random order
+  task automatic traffic_host();
+    int order[$];
+    logic [255:0] entry;
+    for (int n = 0; n < MOVES; n++) begin
+      order.push_back(n);
+      order.push_back(100 + n);
+    end
+    for (int n = 0; n < WRITTEN; n++) begin
+      for (int w = 0; w < REWRITES; w++) order.push_back(200 + n);
+    end
+    order.shuffle();
+    foreach (order[i]) begin
+      int n;
+      steps($urandom_range(300, 20));
+      n = order[i] % 100;
+      case (order[i] / 100)
+        0: begin
+          int t;
+          int b;
+          set_move(n, 1'b1);
+          b = find_bucket(move_key[n], t);
+          table_write(t == 0 ? TBL_HASH0 : TBL_HASH1, b, encode_bucket(t, b));
+          bucket_dirty[t][b] = 1'b0;
+          move_issue[n] = table_last_issue;
+          move_ack[n] = table_last_ack;
+        end
+        1: begin
+          table_write(TBL_RULE, move_rule(n, 1'b0), encode_rule(rule_new[n]));
+          rule_issue[n] = table_last_issue;
+          rule_ack[n] = table_last_ack;
+        end
+        default: begin
+          table_write(TBL_BOOK_STATE, 300 + n, encode_state(written_value[n][written_count[n]]));
+          written_count[n]++;
+        end
+      endcase
+      host_accesses++;
+      if (!streaming) fail("a table write came after the stream had ended");
+
+      // reads of entries that do not change under the stream
+      steps($urandom_range(40));
+      table_access(1'b0, TBL_BOOK_STATE, move_instr(n % MOVES, $urandom_range(1)), '0, entry);
+      if (entry != encode_state(book_model[move_instr(n % MOVES, 1'b0)]) &&
+          entry != encode_state(book_model[move_instr(n % MOVES, 1'b1)])) begin
+        fail($sformatf("state of a quiet instrument read back %h", entry[191:0]));
+      end
+      table_access(1'b0, TBL_RULE, move_rule(n % MOVES, 1'b1), '0, entry);
+      if (entry != encode_rule(rule_model[move_rule(n % MOVES, 1'b1)])) begin
+        fail("quiet rule read back wrong");
+      end
+      host_accesses += 2;
+    end
+  endtask
+
+  // requests while only 8-byte messages flow, so a key lands in every cycle and no slot comes
+  // free until the feed is held
+  task automatic gapless_host();
+    logic [255:0] entry;
+    for (int i = 0; i < 40; i++) begin
+      int n;
+      steps($urandom_range(60, 10));
+      n = $urandom_range(MOVES - 1);
+      case (i % 4)
+        0: begin
+          int t;
+          int b;
+          b = find_bucket(key_pool[$urandom_range(key_pool.size()-1)], t);
+          table_write(t == 0 ? TBL_HASH0 : TBL_HASH1, b, encode_bucket(t, b));
+        end
+        1: begin
+          book_model[move_instr(n, i % 8 == 1)] = random_state();
+          table_write(TBL_BOOK_STATE, move_instr(n, i % 8 == 1),
+                      encode_state(book_model[move_instr(n, i % 8 == 1)]));
+        end
+        2: begin
+          table_access(1'b0, TBL_BOOK_STATE, move_instr(n, 1'b0), '0, entry);
+          if (entry != encode_state(book_model[move_instr(n, 1'b0)])) begin
+            fail("state of a quiet instrument read back wrong under gapless keys");
+          end
+        end
+        default: begin
+          table_write(TBL_RULE, move_rule(n, 1'b1), encode_rule(rule_model[move_rule(n, 1'b1)]));
+        end
+      endcase
+      if (!streaming) fail("a table access came after the gapless stream had ended");
+    end
+  endtask
+
+  task automatic test_host_traffic();
+    int ends[8];
+    int group;
+    for (int i = 0; i < NUM_INSTR; i++) instrument_rule[i] = i % 64;
+    make_keys(48, 1, 0, 0);
+    for (int r = 0; r < 64; r++) begin
+      rule_model[r] = always_rule(r % 8);
+      write_rule(r, rule_model[r]);
+    end
+
+    // moved keys, each with a rule that is rewritten
+    for (int n = 0; n < MOVES; n++) begin
+      do move_key[n] = $urandom(); while (move_key[n] == 0 || !insert_key(
+          move_key[n], move_instr(n, 1'b0), move_rule(n, 1'b0), int'($urandom_range(1))
+      ));
+      rule_old[n] = always_rule(1);
+      rule_new[n] = always_rule(6);
+      rule_model[move_rule(n, 1'b0)] = rule_old[n];
+      rule_model[move_rule(n, 1'b1)] = always_rule(3);
+      write_rule(move_rule(n, 1'b0), rule_old[n]);
+      write_rule(move_rule(n, 1'b1), rule_model[move_rule(n, 1'b1)]);
+      book_model[move_instr(n, 1'b0)] = random_state();
+      book_model[move_instr(n, 1'b1)] = random_state();
+      table_write(TBL_BOOK_STATE, move_instr(n, 1'b0), encode_state(book_model[move_instr(n, 0)]));
+      table_write(TBL_BOOK_STATE, move_instr(n, 1'b1), encode_state(book_model[move_instr(n, 1)]));
+    end
+
+    // instruments whose state is written under traffic, with no rule so no decision
+    for (int n = 0; n < WRITTEN; n++) begin
+      do written_key[n] = $urandom(); while (written_key[n] == 0 || !insert_key(
+          written_key[n], 300 + n, 160 + n, int'($urandom_range(1))
+      ));
+      rule_model[160+n] = '{default: '0};
+      written_start[n] = random_state();
+      for (int w = 0; w < REWRITES; w++) written_value[n][w] = random_state();
+      written_count[n] = 0;
+      book_model[300+n] = written_start[n];
+      table_write(TBL_BOOK_STATE, 300 + n, encode_state(written_start[n]));
+    end
+    write_dirty_buckets();
+
+    // 8-byte messages arrive faster than one per cycle, so a key lands in every cycle
+    length_min = 8;
+    length_max = 8;
+    key_first  = 1'b1;
+    for (int k = 0; k < 6000; k++) begin
+      group = $urandom_range(9);
+      if (group < 2) begin
+        int n;
+        n = $urandom_range(MOVES - 1);
+        ends = '{6, 7, 7, 7, 7, 7, 7, 7};
+        add_message(8, 6, move_key[n], 8'h01, ends, 0);
+      end else if (group < 7) begin
+        // long enough to be open when its state is read, so a state write can meet it there
+        length_min = 100;
+        length_max = 200;
+        add_random_message(written_key[$urandom_range(WRITTEN-1)]);
+        length_min = 8;
+        length_max = 8;
+      end else begin
+        add_random_message(key_pool[$urandom_range(key_pool.size()-1)]);
+      end
+    end
+
+    traffic_check = 1'b1;
+    stream_rate   = 9.697;
+    stream_avail  = 0.0;
+    streaming     = 1'b1;
+    fork
+      traffic_host();
+      while (streaming) step();
+    join
+    steps(40);
+
+    for (int k = 0; k < 6000; k++) add_random_message(key_pool[$urandom_range(key_pool.size()-1)]);
+    table_wait_max = 0;
+    stream_avail   = 0.0;
+    streaming      = 1'b1;
+    fork
+      gapless_host();
+      while (streaming) step();
+    join
+    steps(40);
+    $display("longest table access under gapless keys %0d cycles", table_wait_max);
+    if (table_wait_max <= 16) fail("no table access under gapless keys had to hold the feed");
+    latency_max = -1;
+    check_traffic();
+  endtask
+
+  function automatic void check_traffic();
+    int prefetch_index;
+    int decision_index;
+    int state_index;
+    bit moved_seen[MOVES];
+    bit rule_seen[MOVES];
+    book_t replay[WRITTEN][$];
+    int replay_message[WRITTEN][$];
+    prefetch_index = 0;
+    decision_index = 0;
+    state_index = 0;
+    decisions_expected = 0;
+    foreach (moved_seen[n]) begin
+      moved_seen[n] = 1'b0;
+      rule_seen[n] = 1'b0;
+      set_move(n, 1'b0);
+    end
+    for (int r = 0; r < MOVES; r++) rule_model[move_rule(r, 1'b0)] = rule_old[r];
+
+    for (int k = 0; k < message_count; k++) begin
+      seen_prefetch_t p;
+      bit [31:0] key;
+      int move;
+      int written;
+      key = message_field[k][0][31:0];
+      move = -1;
+      written = -1;
+      for (int n = 0; n < MOVES; n++) if (key == move_key[n]) move = n;
+      for (int n = 0; n < WRITTEN; n++) if (key == written_key[n]) written = n;
+      if (prefetch_index >= seen_prefetches.size()) begin
+        fail($sformatf("message %0d: no prefetch", k));
+        break;
+      end
+      p = seen_prefetches[prefetch_index++];
+
+      if (move >= 0) begin
+        // the bucket: old until the request, new from the ack on, and never back
+        bit moved;
+        int landed;
+        landed = message_landed[k][0];
+        moved = p.record.instr == INSTR_W'(move_instr(move, 1'b1));
+        if (!p.record.hit || (!moved && p.record.instr != INSTR_W'(move_instr(move, 1'b0))) ||
+            (moved_seen[move] && !moved) || (moved && landed < move_issue[move]) ||
+            (!moved && move_ack[move] != 0 && landed > move_ack[move])) begin
+          fail($sformatf("message %0d: moved key %0d gave instrument %0d", k, move,
+                         p.record.instr));
+        end
+        moved_seen[move] = moved;
+        set_move(move, moved);
+        if (!moved) begin
+          // the rule: read with the lookup result, old or new, never back
+          seen_decision_t d;
+          bit renewed;
+          if (decision_index >= seen_decisions.size()) begin
+            fail($sformatf("message %0d: decision missing", k));
+            break;
+          end
+          d = seen_decisions[decision_index];
+          renewed = d.record.session == rule_new[move].session;
+          if ((rule_seen[move] && !renewed) || (renewed && p.cycle < rule_issue[move]) ||
+              (!renewed && rule_ack[move] != 0 && p.cycle > rule_ack[move])) begin
+            fail($sformatf("message %0d: rule %0d seen %s", k, move_rule(move, 1'b0),
+                           renewed ? "new too early" : "old after the new"));
+          end
+          rule_seen[move] = renewed;
+          rule_model[move_rule(move, 1'b0)] = renewed ? rule_new[move] : rule_old[move];
+        end
+      end
+      model_message(k);
+      if (written >= 0) begin
+        replay[written].push_back(seen_states[state_index]);
+        replay_message[written].push_back(k);
+      end
+      if (p.record.hit) state_index++;
+      if (p.cycle != message_landed[k][0] + PREFETCH_DELAY || p.record.hit != expect_hit[k] ||
+          p.record.instr != INSTR_W'(expect_instr[k])) begin
+        fail($sformatf("message %0d: prefetch cycle %0d hit %0d instr %0d", k, p.cycle,
+                       p.record.hit, p.record.instr));
+      end
+      if (expect_fire[k]) begin
+        seen_decision_t d;
+        decisions_expected++;
+        if (decision_index >= seen_decisions.size()) begin
+          fail($sformatf("message %0d: decision missing", k));
+          break;
+        end
+        d = seen_decisions[decision_index++];
+        if (d.record != expect_record[k]) begin
+          fail($sformatf("message %0d: decision %p, expected %p", k, d.record, expect_record[k]));
+        end
+      end
+    end
+    if (decision_index != seen_decisions.size()) fail("more decisions than messages that fire");
+    if (prefetch_index != seen_prefetches.size()) fail("more prefetches than lookups");
+
+    // the written states, in the order written, each at one place in the message order of
+    // the instrument, between two messages or between a message's state read and its update
+    for (int n = 0; n < WRITTEN; n++) begin
+      book_t state;
+      int next;
+      int count;
+      count = replay[n].size();
+      state = written_start[n];
+      next = 0;
+      for (int m = 0; m < count; m++) begin
+        if (replay[n][m] != state) begin
+          for (int w = next; w < written_count[n]; w++) begin
+            if (replay[n][m] == written_value[n][w]) begin
+              state = written_value[n][w];
+              next  = w + 1;
+              break;
+            end
+            if (m > 0 && replay[n][m] == apply_message(replay_message[n][m-1],
+                                                       written_value[n][w])) begin
+              state = replay[n][m];
+              next  = w + 1;
+              if (apply_message(replay_message[n][m-1], written_value[n][w]) !=
+                  written_value[n][w]) begin
+                written_inside++;
+              end
+              break;
+            end
+          end
+        end
+        if (replay[n][m] != state) begin
+          fail($sformatf("instrument %0d message %0d of %0d: state %h fits no write order",
+                         300 + n, m, count, encode_state(replay[n][m])));
+          break;
+        end
+        state = apply_message(replay_message[n][m], state);
+      end
+      if (next < written_count[n]) state = written_value[n][written_count[n]-1];
+      book_model[300+n] = state;
+    end
+    $display("%0d state writes met a message between its state read and its update",
+             written_inside);
+    if (written_inside == 0) fail("no state write met a message in flight");
+  endfunction
+
   // core_rst in the middle of a stream, a table write in the first cycle
   // after it, then a fresh stream on the swept tables
   task automatic test_reset_mid();
@@ -1325,10 +1758,16 @@ module dzh_book_trig_tb;
       "two_decisions":     test_two_decisions();
       "host":              test_host();
       "reset_mid":         test_reset_mid();
+      "host_traffic":      test_host_traffic();
       default:             fail({"unknown test ", test_name});
     endcase
-    check_results();
+    if (!traffic_check) check_results();
     check_counters();
+    if (traffic_check) begin
+      check_state(0, 48, 1);
+      for (int n = 0; n < WRITTEN; n++) check_state(300 + n, 1, 1);
+      $display("%0d host accesses under traffic", host_accesses);
+    end
     if (test_name == "two_decisions" && pair_cycles == 0) fail("no two decisions met in one cycle");
     $display(
         "%s: %0d messages, %0d decisions, %0d in pairs, %0d stall cycles, write buffer peak %0d, longest table access %0d cycles",

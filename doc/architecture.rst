@@ -124,10 +124,12 @@ Decision path
 -------------
 
 dzh_feed keeps, per venue, the next expected sequence number and judges each packet at the head of
-its line buffer. Each line has an 8 KiB buffer in one single-port 256 x 256 macro, written in
-gathered 32-byte rows and bypassed when empty. The decoder walks messages by their length fields,
-starts at most one message per cycle and presents each field in the cycle its last byte lands,
-using descriptor tables held in flops. Because a beat can end one message and start the next, the
+its line buffer. Each line has a 32 KiB buffer in four single-port 256 x 256 macros, written in
+gathered 32-byte rows through a write register, read through a read register and bypassed when
+empty, and keeps its packet records in a RAM. The decoder takes each beat whole into a two-beat
+queue, walks message boundaries by their length fields in the next cycle, starting at most one
+message per cycle, and extracts the fields in the cycle after, so every field is presented three
+cycles after its last byte lands. The descriptor tables are held in flops. Because a beat can end one message and start the next, the
 message interface has two slots: the older message and the one starting in the cycle.
 
 dzh_book hashes the key in the cycle it lands and reads one bucket in each of two sub-tables of
@@ -150,10 +152,13 @@ dzh_ord owns every TX frame source. On order ports each session has a four-entry
 at each frame boundary the scheduler starts the oldest released order at the head of any session
 queue, otherwise a host frame. Sequence numbers and IPv4 IDs are allocated at frame start, never
 before the previous frame on the port has committed its last block, so an abort can return its
-range. Checksums are finished incrementally from the patched fields. dzh_pcs_tx pulls 8-byte beats
-just in time, encodes 64B/66B, scrambles at the gearbox input and keeps the block that carries the
-last FCS byte unscrambled until its first bit is committed, so an abort can still replace it with
-an error block.
+range. Checksums are finished incrementally from the patched fields. An abortable order is
+released once its trigger verdict is sure to arrive before dzh_pcs_tx commits the block that
+carries the order's last FCS byte. The time is predicted from the trigger frame's IPv4 total
+length, the bytes already received and the rates of both ports. dzh_pcs_tx pulls 16-byte beats
+just in time, encodes up to two 64B/66B blocks per cycle, scrambles at the gearbox input and keeps
+the block that carries the last FCS byte unscrambled until its first bit is committed, so an abort
+can still replace it with an error block.
 
 Host and time
 -------------
@@ -196,11 +201,11 @@ limited to 4,096 bits.
      - 1,024 rules
      - one read per message
    * - Line buffers
-     - 2 x 8 KiB, one 256 x 256 macro each
+     - 2 x 32 KiB, four 256 x 256 macros each, records in a 1,024-entry RAM
      - 32-byte rows
    * - Decoder descriptors
      - 8 arrays of 32 entries, flops
-     - read in the cycle the type lands
+     - read in the cycle after the type lands
 
 Latency budget
 --------------
@@ -222,6 +227,9 @@ The budget is the worst case, in which the instrument key is itself the last fie
    * - SFD and offset, header parse, line bypass
      - mac_rx, parse, feed
      - 3
+   * - Decoder intake and boundary walk
+     - feed
+     - 1
    * - Field extract and hash
      - feed, book
      - 1
@@ -245,7 +253,7 @@ The budget is the worst case, in which the instrument key is itself the last fie
      - 2
    * - Total
      -
-     - 19 to 20, plus 0 to 2 for the TX block boundary
+     - 20 to 21, plus 0 to 2 for the TX block boundary at 10G or 0 to 1 at 25G
 
 Only three sources of spread are allowed: the clock crossing (0 to 1), the TX block boundary (0 to 1
 at 25G, 0 to 2 at 10G) and, at 25G, a FIFO backlog that cannot yet be merged (0 to 1). Every core

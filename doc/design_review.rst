@@ -25,9 +25,9 @@ Plan review
      - critical
      - Sequence number and IPv4 ID are allocated only after the previous frame on the port has
        committed its last block. A back-to-back start is held a cycle or two.
-     - ``ord_commit``, ``ord_abort``, ``model/order_port.m``. The top-level test with a bad FCS
-       arriving while the last block waits in the gearbox is not written yet, because the abort
-       timing against verdicts is not built.
+     - ``ord_commit``, ``ord_abort``, ``ord_release_abort``, ``model/order_port.m``. The
+       top-level test with a bad FCS arriving while the last block waits in the gearbox is not
+       written yet.
    * - 2
      - Sessions in both modes share an order port. An abortable order waits for its verdict at
        the head of a single port queue, and an immediate order behind it misses its latency.
@@ -123,8 +123,7 @@ Second review
      - critical
      - A packet above the expected number is accepted only after its own FCS verdict is good.
        Such packets already wait whole in the line buffer.
-     - ``model/ab_arbitration.m`` (the corrupted-header case). The RTL test with a corrupted
-       sequence number on the only live line is not written yet.
+     - ``model/ab_arbitration.m`` (the corrupted-header case), ``feed_corrupt_seq``
    * - 13
      - At 25G one beat ends the last field of message N and carries the key of message N+1, whose
        rule reads only book values. Both decisions fall due in one cycle, and a pipeline taking one
@@ -194,6 +193,50 @@ Found in the design work
      - Every RAM table with valid or enable bits is cleared by a hardware sweep after core_rst,
        and table requests are served after it.
      - ``book_reset_mid``, ``risk_reset``
+   * - 21
+     - A packet waits above the expected number on line A while line B lags. Line A counted as
+       full at 31 packets or fewer than 98 free rows, so it declared a gap after about 5 KiB of
+       its 8 KiB buffer, and a range that line B still delivered was lost. Even 8 KiB holds under
+       six 1,500-byte packets, about 2.7 us at 25G.
+     - major
+     - Each line has 32 KiB in four 256 x 256 macros, written through a write register and read
+       through a read register, with its packet records in a RAM. A waiting packet is released
+       for a full line once the ended packets on its line take 926 rows, a lead bound of 29,632
+       bytes.
+     - ``feed_full_big_at``, ``feed_full_big_over``, ``feed_full_small_at``,
+       ``feed_full_small_over``, ``feed_lag_25g``, ``model/ab_arbitration.m``
+   * - 22
+     - At 10G a frame whose last FCS block is a terminate block with one to three data bytes is
+       aborted while the next frame waits, and the next start block follows the error block
+       directly. The Clause 49 transmit and receive state machines turn a start block after an
+       error block into an error, so the next frame is lost as well.
+     - major
+     - The abort replaces only the last FCS block with an error block, and the gap is counted as
+       if the frame had not been aborted, so at least one idle or remote fault block follows the
+       last block of every frame at both rates, also when the error block and the next block
+       share a 25G word. The gearbox checker asserts that a start block is never loaded right
+       after an error block.
+     - ``pcs_tx_unit``, ``pcs_tx_unit_small`` (aborts at every terminate position with a second
+       frame queued behind, decoded by the testbench's own Clause 49 receive state machine)
+   * - 23
+     - The abortable release aims at the last block of the order frame. When the last FCS byte
+       ends a data block (an 84-byte frame, for example), an empty terminate block follows, so
+       the block that carries the last FCS byte commits one block earlier than assumed, up to
+       3 cycles at 10G. A bad trigger verdict then comes after that block has committed, and the
+       order leaves with a valid FCS.
+     - critical
+     - The release and the pending-verdict abort count to block floor((max(L, 60) + 11) / 8), the
+       block that carries the last FCS byte, as in the TX commit point.
+     - ``ord_release``, ``ord_release_abort``, ``ord_small_release``,
+       ``ord_small_release_abort`` (84-byte template at every rate pairing, exact start cycle)
+   * - 24
+     - A session host frame of 200 bytes is refused for want of window, and a 100-byte frame of
+       the same session, which fits, is granted. The host sends the first frame again after it,
+       so the exchange sees the session's host frames out of order.
+     - major
+     - A refusal holds the session. Every later reservation of the session is refused with the
+       same reason until the host writes its bit of ``RISK_HOST_RELEASE``.
+     - ``risk_host_hold``, ``risk_small_host_hold``, ``risk_random``
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

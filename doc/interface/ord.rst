@@ -485,11 +485,13 @@ was dropped from its queue. The status is:
    * - TXS_SENT
      - The frame was sent and its trigger verdict is good.
 
-Each order port holds eight ended or sending orders whose records are not yet out, in start
-order, and sends them in that order. A port with all eight held starts no new order frame until
-one leaves. The records of the order ports are sent one order at a time, taking the ports in
-turn, and a beat leaves in every cycle while records are waiting. An order takes seven beats,
-so the log keeps up with one order every seven cycles over all order ports.
+Each order port holds eight ended or sending orders whose records have not yet been taken by the
+log, in start order. In any cycle the log takes the oldest ended order of every port into a
+backlog of eight orders per port, and it sends the records from the backlogs one order at a time,
+taking the ports in turn, with a beat in every cycle while an order waits. An order takes seven
+beats, so the log carries one order every seven cycles over all order ports. Because the hold and
+the backlog of a port together have room for all LOG_ORDERS orders that risk can have reserved, an
+order start never waits for the log.
 
 .. list-table:: Copy record (5 beats)
    :header-rows: 1

@@ -153,16 +153,16 @@ cycle after its request.
 Line buffers
 ^^^^^^^^^^^^
 
-Each line has a cut-through buffer of 8 KiB, one single-port RAM of 256 rows of 32 bytes.
+Each line has a cut-through buffer of 32 KiB, four single-port RAMs of 256 rows of 32 bytes,
+written through a write register and read back through a read register.
 Every payload byte is written to it in gathered rows, and every packet starts at a new row. A
 byte of payload offset o sits in column o mod 32. While the decoder keeps up with a line, its
 bytes are passed to the decoder in the cycle they arrive and the RAM copy is never read. When
-the decoder falls behind, it reads the rows back through a two-row read queue. A line writes
+the decoder falls behind, it reads the rows back through a four-row read queue. A line writes
 one row for every 32 bytes and one at each packet end, and writes take priority over reads.
 
 A packet is buffered only if its line has at least 49 free rows (1,536 bytes and one spare row)
-and holds fewer than 32 packets when the first payload byte arrives. Otherwise the packet is
-dropped and counted in ``DROPPED``. A payload longer than 1,536 bytes is cut there, and its
+when the first payload byte arrives. Otherwise the packet is dropped and counted in ``DROPPED``. A payload longer than 1,536 bytes is cut there, and its
 packet is dropped at the head.
 
 Sequence numbers
@@ -203,8 +203,8 @@ waiting packet is released when one of the following holds in the cycle it is ju
 * The other line holds no packet and its receive side is down: ``block_lock`` clear, or
   ``hi_ber``, ``local_fault`` or ``in_reset`` set. A remote fault alone does not count.
 * The packet has waited ``HOLD`` cycles at the head.
-* Its own line is nearly full, that is it holds 31 packets or has fewer than 98 free rows, so
-  that the next packet still fits.
+* Its own line is full, that is its ended packets take at least 926 rows, as given in the A/B
+  line arbitration part.
 
 When both heads can be accepted in one cycle, a packet that covers E goes before a released one
 and line A goes before line B. The decoder's input is switched between the lines one cycle

@@ -300,6 +300,8 @@ task automatic test_large_random();
   int host_actions = 0;
   int frames_sent = 0;
   int gap_packets = 0;
+  int undo_slot = -1;
+  int undo_action, undo_session;
   start_up();
   if (!$value$plusargs("slots=%d", slots)) slots = 500;
   peer_ack_enable = 0;
@@ -308,7 +310,7 @@ task automatic test_large_random();
 
   // sessions of both modes on both ports, some with small windows or few tokens
   for (int s = 0; s < NUM_SESSIONS; s++) begin
-    int window = (s % 4 == 3) ? 24 * $urandom_range(40, 15) + $urandom_range(23) : 1000000;
+    int window = (s % 4 == 3) ? 24 * $urandom_range(20, 8) + $urandom_range(23) : 1000000;
     int tokens = (s % 3 == 1) ? $urandom_range(60, 10) : 65535;
     setup_session(s, s % NUM_ORDER_PORTS, (s / 2) % 2 ? MODE_ABORTABLE : MODE_IMMEDIATE,
                   window, 5, tokens);
@@ -318,16 +320,16 @@ task automatic test_large_random();
   for (int v = 0; v < NUM_VENUES; v++) begin
     for (int profile = 1; profile < 4; profile++) begin
       limit_t limit = wide_limit();
-      limit.max_long = $urandom_range(3000, 200);
-      limit.max_short = $urandom_range(3000, 200);
-      limit.max_qty = $urandom_range(450, 50);
-      limit.max_notional = 64'($urandom_range(80000000, 2000000));
-      limit.collar = $urandom_range(3000, 50);
+      limit.max_long = $urandom_range(800, 50);
+      limit.max_short = $urandom_range(800, 50);
+      limit.max_qty = $urandom_range(300, 40);
+      limit.max_notional = 64'($urandom_range(5000000, 500000));
+      limit.collar = $urandom_range(3000, 100);
       prog_limit(v, profile, limit);
     end
     for (int i = 0; i < large_instruments; i++) begin
       risk_instr_t state;
-      state.position = $urandom_range(1000) - 500;
+      state.position = $urandom_range(600) - 300;
       state.notional = 64'($urandom_range(1000000));
       state.ref_px = 10000;
       state.profile = 8'($urandom_range(3));
@@ -337,14 +339,39 @@ task automatic test_large_random();
     end
   end
 
+  // session 5 starts disabled
+  rewrite_risk_session(5, 0, 0);
+  undo_slot = 40;
+  undo_action = 6;
+  undo_session = 5;
+
   for (int slot = 0; slot < slots; slot++) begin
     int venue = slot % NUM_VENUES;
     int kind = $urandom_range(99);
+
+    // kill switches, disabled sessions and closed sessions last a few frames
+    if (undo_slot >= 0 && slot >= undo_slot) begin
+      wait_settled(20);
+      case (undo_action)
+        4: set_kill(0);
+        5: rewrite_risk_session(undo_session, model.risk_sess[undo_session].enable, 0);
+        6: rewrite_risk_session(undo_session, 1, model.risk_sess[undo_session].kill);
+        default: reopen_session(undo_session);
+      endcase
+      undo_slot = -1;
+      repeat (40) @(posedge core_clk);
+    end
 
     // host actions between frames
     if (kind < 10) begin
       int s = $urandom_range(NUM_SESSIONS - 1);
       int action = $urandom_range(7);
+      if (action >= 4 && undo_slot >= 0) action = 0;
+      if (action >= 4) begin
+        undo_slot = slot + $urandom_range(6, 2);
+        undo_action = action;
+        undo_session = s;
+      end
       wait_settled(20);
       host_actions++;
       case (action)
@@ -359,13 +386,10 @@ task automatic test_large_random();
             $urandom_range(800) - 400, $urandom_range(2), 64'($urandom_range(500000)),
             1'($urandom_range(1)), 10000 + $urandom_range(400) - 200, 1'($urandom_range(1)),
             8'($urandom_range(3)));
-        4: set_kill(!model.global_kill);
-        5: rewrite_risk_session(s, model.risk_sess[s].enable, !model.risk_sess[s].kill);
-        6: rewrite_risk_session(s, !model.risk_sess[s].enable, model.risk_sess[s].kill);
-        default: begin
-          if (model.session_down[s]) reopen_session(s);
-          else send_peer_reset(s);
-        end
+        4: set_kill(1);
+        5: rewrite_risk_session(s, model.risk_sess[s].enable, 1);
+        6: rewrite_risk_session(s, 0, model.risk_sess[s].kill);
+        default: send_peer_reset(s);
       endcase
       repeat (40) @(posedge core_clk);
       continue;
@@ -378,8 +402,10 @@ task automatic test_large_random();
       tb_frame frame, copy;
       for (int m = 0; m < count; m++) begin
         int instr = $urandom_range(large_instruments - 1);
-        logic [31:0] qty = $urandom_range(9) == 0 ? 0 : $urandom_range(600, 1);
-        logic signed [31:0] price = 10000 + $urandom_range(7000) - 3500;
+        logic [31:0] qty = $urandom_range(19) == 0 ? 0 :
+            $urandom_range(9) == 0 ? $urandom_range(600, 200) : $urandom_range(60, 1);
+        logic signed [31:0] price = $urandom_range(9) == 0 ? 10000 + $urandom_range(7000) - 3500 :
+            10000 + $urandom_range(400) - 200;
         bytes_t msg = trade_message(instr_keys[instr], price, qty);
         foreach (msg[b]) body.push_back(msg[b]);
       end
@@ -666,10 +692,19 @@ task automatic test_large_core_reset();
   u_txi.stall_percent = 20;
   u_axil.max_delay = 3;
 
-  // the raw frame leaves on feed port 0 as written; no peer reads that port's copy
+  // The TX monitor relocks only after 64 blocks, so it misses the first raw frame. The port's
+  // frame counter shows it left, and a second raw frame is checked on the wire.
   repeat (400) @(posedge core_clk);
+  reg_expect(port_addr(0, PCS_TX_FRAMES), 1, "frames sent on feed port 0 after reset");
+  raw.delete();
+  repeat (60) raw.push_back(8'($urandom));
+  record = record[0:7];
+  foreach (raw[i]) record.push_back(raw[i]);
+  tx_peer[0].delete();
+  u_txi.send(record);
+  repeat (200) @(posedge core_clk);
   if (tx_peer[0].size() != 1 || !same_frame(tx_peer[0][0].data, raw))
-    tb_error($sformatf("feed port 0 sent %0d frames after reset, expected the raw host frame",
+    tb_error($sformatf("feed port 0 sent %0d frames, expected the second raw host frame",
                        tx_peer[0].size()));
 
   // a fresh start with both venues

@@ -348,6 +348,7 @@ task automatic test_large_random();
   for (int slot = 0; slot < slots; slot++) begin
     int venue = slot % NUM_VENUES;
     int kind = $urandom_range(99);
+    int forced = (slot == slots / 4) ? 4 : (slot == slots / 2) ? 5 : (slot == 3 * slots / 4) ? 7 : 0;
 
     // kill switches, disabled sessions and closed sessions last a few frames
     if (undo_slot >= 0 && slot >= undo_slot) begin
@@ -363,9 +364,9 @@ task automatic test_large_random();
     end
 
     // host actions between frames
-    if (kind < 10) begin
+    if (kind < 10 || (forced != 0 && undo_slot < 0)) begin
       int s = $urandom_range(NUM_SESSIONS - 1);
-      int action = $urandom_range(7);
+      int action = (forced != 0 && undo_slot < 0) ? forced : $urandom_range(7);
       if (action >= 4 && undo_slot >= 0) action = 0;
       if (action >= 4) begin
         undo_slot = slot + $urandom_range(6, 2);

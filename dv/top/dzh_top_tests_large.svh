@@ -4,7 +4,7 @@ logic [63:0] venue_seq[NUM_VENUES];
 int large_instruments = 64;
 int trade_qty_cap[NUM_VENUES][int];
 
-function automatic bytes_t trade_message(logic [31:0] key, logic signed [31:0] price,
+function automatic bytes_t large_trade_message(logic [31:0] key, logic signed [31:0] price,
                                          logic [31:0] qty);
   bytes_t m;
   repeat (16) m.push_back(8'h00);
@@ -35,7 +35,7 @@ function automatic bytes_t early_key_message(logic [31:0] key);
   return m;
 endfunction
 
-function automatic bytes_t filler_message(int length);
+function automatic bytes_t large_filler_message(int length);
   bytes_t m;
   repeat (length) m.push_back(8'($urandom));
   put_be(m, 0, 2, 64'(length));
@@ -44,7 +44,7 @@ function automatic bytes_t filler_message(int length);
 endfunction
 
 // Ethernet, IPv4 and UDP to the group of a line, with the FCS
-function automatic tb_frame feed_frame(int line, logic [63:0] seq, int count, bytes_t body);
+function automatic tb_frame large_feed_frame(int line, logic [63:0] seq, int count, bytes_t body);
   tb_frame frame = new();
   bytes_t f;
   int ip_length = 20 + 8 + 12 + body.size();
@@ -87,7 +87,7 @@ endfunction
 
 // a packet of the venue's next numbers on one line
 function automatic tb_frame next_packet(int venue, int line, int count, bytes_t body);
-  tb_frame frame = feed_frame(line, venue_seq[venue], count, body);
+  tb_frame frame = large_feed_frame(line, venue_seq[venue], count, body);
   venue_seq[venue] += 64'(count);
   return frame;
 endfunction
@@ -407,7 +407,7 @@ task automatic test_large_random();
             $urandom_range(9) == 0 ? $urandom_range(600, 200) : $urandom_range(60, 1);
         logic signed [31:0] price = $urandom_range(9) == 0 ? 10000 + $urandom_range(7000) - 3500 :
             10000 + $urandom_range(400) - 200;
-        bytes_t msg = trade_message(instr_keys[instr], price, qty);
+        bytes_t msg = large_trade_message(instr_keys[instr], price, qty);
         foreach (msg[b]) body.push_back(msg[b]);
       end
       if (kind < 18) begin
@@ -420,7 +420,7 @@ task automatic test_large_random();
       if (kind < 18) begin
         wait_frame_done(frame);
         repeat (20) @(posedge core_clk);
-        copy = feed_frame(1, venue_seq[venue] - 64'(count), count, body);
+        copy = large_feed_frame(1, venue_seq[venue] - 64'(count), count, body);
         send_frame(2 * venue + 1, copy);
         wait_frame_done(copy);
       end else begin
@@ -457,7 +457,7 @@ task automatic same_instrument_pairs(input int venue, input int port, input int 
     longint late_edge, early_edge;
     tb_frame frame;
     for (int f = 0; f < k % 3; f++) begin
-      bytes_t fill = filler_message(3 + (k + f) % 8);
+      bytes_t fill = large_filler_message(3 + (k + f) % 8);
       foreach (fill[b]) body.push_back(fill[b]);
       lead += fill.size();
       count++;
@@ -569,7 +569,7 @@ task automatic test_large_two_venues();
 
   for (int k = 0; k < pairs; k++) begin
     int instr = k % 8;
-    bytes_t body = trade_message(instr_keys[instr], 10000 + k, 1 + k % 5);
+    bytes_t body = large_trade_message(instr_keys[instr], 10000 + k, 1 + k % 5);
     tb_frame first, second;
     longint edge0, edge1;
     int index = 54 + 14;
@@ -617,7 +617,7 @@ task automatic trade_burst(input int frames, input int instruments, input int ve
     int count = $urandom_range(3, 1);
     tb_frame frame;
     for (int m = 0; m < count; m++) begin
-      bytes_t msg = trade_message(instr_keys[$urandom_range(instruments - 1)],
+      bytes_t msg = large_trade_message(instr_keys[$urandom_range(instruments - 1)],
                                   10000 + $urandom_range(100), $urandom_range(20, 1));
       foreach (msg[b]) body.push_back(msg[b]);
     end
@@ -742,7 +742,7 @@ task automatic test_large_feed_reset();
 
   // venue 1 line A is reset in the middle of a long frame of disabled messages
   for (int m = 0; m < 90; m++) begin
-    bytes_t fill = filler_message(16);
+    bytes_t fill = large_filler_message(16);
     foreach (fill[b]) body.push_back(fill[b]);
   end
   long_frame = next_packet(1, 0, 90, body);
@@ -757,8 +757,8 @@ task automatic test_large_feed_reset();
 
   // a frame offered at release reaches the wire before lock and is lost
   body.delete();
-  body = trade_message(instr_keys[3], 10000, 1);
-  lost = feed_frame(0, venue_seq[1], 1, body);
+  body = large_trade_message(instr_keys[3], 10000, 1);
+  lost = large_feed_frame(0, venue_seq[1], 1, body);
   lost.lost = 1;
   wait (rx_rst[2] === 1'b0);
   send_frame(2, lost);
@@ -841,8 +841,8 @@ task automatic test_large_limits();
   first_edge = longint'(core_edge);
   for (int n = 0; n < rounds; n++) begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      bytes_t body = trade_message(instr_keys[(2 * n) % 8], 10000, 1);
-      bytes_t second = trade_message(instr_keys[(2 * n + 1) % 8], 10000, 1);
+      bytes_t body = large_trade_message(instr_keys[(2 * n) % 8], 10000, 1);
+      bytes_t second = large_trade_message(instr_keys[(2 * n + 1) % 8], 10000, 1);
       foreach (second[b]) body.push_back(second[b]);
       send_frame(2 * v, next_packet(v, 0, 2, body));
     end
@@ -887,7 +887,7 @@ task automatic test_large_limits();
   fork
     for (int n = 0; n < 20; n++) begin
       for (int v = 0; v < NUM_VENUES; v++)
-        send_frame(2 * v, next_packet(v, 0, 1, trade_message(instr_keys[2 * (n % 4)], 10000, 1)));
+        send_frame(2 * v, next_packet(v, 0, 1, large_trade_message(instr_keys[2 * (n % 4)], 10000, 1)));
       repeat (90) @(posedge core_clk);
     end
     begin

@@ -74,6 +74,10 @@ free. The model sees a frame when it has ended, so its hold is timed from the en
 frame, while the design times it from the header. Tests therefore keep other traffic well away
 from the moment a hold runs out. The model is told when a test takes a line down.
 
+The order unit keeps the last 64 verdicts of each feed port, so the model marks a trigger frame
+as failed when more than 63 frames of its port have ended before the decision, as happens when a
+line is released after a long wait.
+
 An immediate order whose trigger frame fails can be aborted at its last FCS block, depending on
 when the verdict arrives. The scoreboard accepts an aborted frame only for the session's oldest
 expected order with a failed trigger, compares its bytes up to the last block, expects status
@@ -250,6 +254,8 @@ Tests
    * - ``top_line_rate_1500b_2k``
      - small
      - 2,000 frames of 1,498 bytes with 90 messages of 16 bytes on each feed port, as above.
+       The frames of port 1 carry line B's group and port, so they reach the feed as
+       duplicates rather than filling the slow path.
 
    * - ``top_ab_lead``
      - small

@@ -944,7 +944,9 @@ package dzh_ref_pkg;
       order.rule = rule_index;
       order.trig_port = frame.port;
       order.trig_frame = frame.frame_id;
-      order.trig_good = rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt;
+      // ord keeps the last 64 verdicts of a port, and an older trigger counts as bad
+      order.trig_good = rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt &&
+          frame_ids[frame.port] - 1 - frame.frame_id <= 63;
       order.trigger = frame;
       order.timed = timed;
       orders[session].push_back(order);

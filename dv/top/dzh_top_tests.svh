@@ -503,7 +503,7 @@ task automatic test_line_rate(input string name);
   for (int i = 0; i < count; i++) begin
     for (int p = 0; p < NUM_FEED_PORTS; p++) begin
       tb_frame frame = renumber(frames[0], 64'd1 + 64'(i) * 64'(per_packet));
-      send_frame(p, frame);
+      send_frame(p, (p % 2 == 1) ? copy_frame(frame, 1) : frame);
     end
   end
   wait_quiet(4000);

@@ -207,6 +207,7 @@ module tb_feed;
         end else begin
           add_event(FEV_MALFORMED, seq + ((i > skip) ? i : skip), count - ((i > skip) ? i : skip));
           bump("malformed");
+          bump("accepted_malformed");
         end
         break;
       end
@@ -270,6 +271,7 @@ module tb_feed;
         end else begin
           add_event(FEV_MALFORMED, seq + ((i > skip) ? i : skip), count - ((i > skip) ? i : skip));
           bump("malformed");
+          bump("accepted_malformed");
         end
         break;
       end
@@ -974,6 +976,7 @@ module tb_feed;
   task automatic run_ab_test();
     logic [31:0] value;
     int judged;
+    int accepted_malformed;
     random_templates(0, 16);
     write_tables();
     commit_tables();
@@ -990,20 +993,27 @@ module tb_feed;
     model_enable = 1;
     ab_traffic(packets);
 
-    // a packet above a range that neither line carried waits out the hold at the end
-    wait_drained(100 + hold_cycles);
+    // every gap still held near the end waits out its own hold, so drain until both lines are
+    // empty rather than for one hold
+    wait_drained(100);
+    while (u_dut.empty_line != 2'b11) @(negedge clk);
+    wait_drained(200);
 
     if (exp_msgs.size() != 0) fail($sformatf("%0d messages never shown", exp_msgs.size()));
     if (exp_events.size() != 0) fail($sformatf("%0d events never raised", exp_events.size()));
 
-    // which copy wins is timing, so only totals are exact
+    // which copy wins is timing, so only totals are exact. An accepted packet that ends on a
+    // malformed message counts in both PACKETS and MALFORMED.
     judged = 0;
     foreach (names_judged[i]) begin
       csr_read(venue_addr(8'(VENUE), names_judged[i]), value);
       judged += value;
     end
-    if (judged != model_count["frames"])
-      fail($sformatf("%0d frames judged, %0d sent", judged, model_count["frames"]));
+    accepted_malformed = model_count.exists("accepted_malformed") ?
+        model_count["accepted_malformed"] : 0;
+    if (judged != model_count["frames"] + accepted_malformed)
+      fail($sformatf("%0d frames judged, %0d sent and %0d of them counted again as malformed",
+                     judged, model_count["frames"], accepted_malformed));
     csr_read(venue_addr(8'(VENUE), FEED_GAPS), value);
     if (value != 32'(model_count.exists("gaps") ? model_count["gaps"] : 0))
       fail($sformatf("GAPS %0d", value));

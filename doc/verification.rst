@@ -274,10 +274,6 @@ strategy. To repeat one, make the mutated copy with
    * - Row
      - Unit
      - Why the fault stands
-   * - 1
-     - pcs_tx
-     - Equivalent. ``term_bytes`` keeps 3 bits, and ``chunk_count - 4`` and ``chunk_count + 4``
-       agree modulo 8.
    * - 19
      - host
      - Equivalent. ``write_count`` is 2 bits wide in both builds, so a 3-bit cast gives the same

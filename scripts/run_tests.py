@@ -126,7 +126,8 @@ def main():
 
     out_dir = (ROOT / args.out).resolve()
     builds = {}
-    for test in tests:
+    # the top-level testbenches take longest to build, so they start first
+    for test in sorted(tests, key=lambda t: t.top != "dzh_top_tb"):
         builds.setdefault(test.key(), test)
     parallel = max(1, min(len(builds), args.jobs // 2))
     per_build = max(1, args.jobs // parallel)

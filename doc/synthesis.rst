@@ -118,11 +118,11 @@ the cells between the launch and capture points of the worst path.
      - 19
      - ``line.beat`` input to ``close_tags``
    * - dzh_parse
-     - ``g_port[2]``
-     - 24,963
-     - 3,177
-     - 231
-     - 46
+     - ``g_port[0]``
+     - 25,457
+     - 3,203
+     - 752
+     - 34
      - ``frame.beat`` input to ``fields``
    * - dzh_feed
      - ``g_venue[1]``
@@ -147,24 +147,24 @@ the cells between the launch and capture points of the worst path.
      - ``book.valid`` input to ``dec.pre`` output
    * - dzh_risk
      - ``u_risk_unit``
-     - 358,170
-     - 264,362
-     - 125
-     - 49
-     - ``dec.dec`` input to ``u_check.item_s1``
+     - 349,818
+     - 478,019
+     - 113.6
+     - 47
+     - ``dec.pre`` input to a bank write buffer entry of ``g_venue[1].u_instr``
    * - dzh_ord
      - ``u_ord``
-     - 396,052
-     - 54,709
-     - 655
-     - 29
+     - 477,838
+     - 64,892
+     - 668.6
+     - 28
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
-     - ``g_port[4]``
-     - 6,995
-     - 1,016
-     - 1,870
-     - 15
+     - ``g_port[0]``
+     - 17,298
+     - 2,460
+     - 1,728
+     - 16
      - ``tx.abort_req`` input to ``u_gbx.hold``
    * - dzh_host
      - ``u_host``
@@ -181,12 +181,17 @@ the cells between the launch and capture points of the worst path.
      - 10
      - ``csr.req`` input to ``read_data_q``
 
-Area includes the fakeram macros at their Liberty area. dzh_feed fails by 2.27 ns on a path of
-99 levels from its line inputs through the template walker. Its RTL changed during the run, and
-``g_venue[0]``, synthesized from the later version, failed by 0.67 ns over 65 levels from
-``line_a.payload`` to ``u_line_b.queue_data``. dzh_ord has a combinational path of 29
-levels from its ``risk`` inputs back to ``risk.tx_start``, which the unit timing covers only
-through the assumed port delays.
+Area includes the fakeram macros at their Liberty area. The rows of dzh_parse, dzh_risk,
+dzh_ord and dzh_pcs_tx were measured again with ``make synth-<unit>`` after their latest
+changes. dzh_risk now holds two copies of every bank, so its macro area doubled, and it misses
+the 300 ps margin. dzh_ord grew with the 16-byte TX datapath and keeps a combinational path of
+28 levels from its ``risk`` inputs back to ``risk.tx_start``, which the unit timing covers only
+through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
+``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
+from the earlier run. The dzh_feed row is from the walker before its pipeline was split. The
+pipelined walker, with the 8 KiB lines, reached 1.7 ps over 55 levels in ``make synth-feed``, on
+a path from ``line_a.payload`` through the line buffers and the A/B arbitration to the read
+queue of line B, and the decoder's own paths had at least 389 ps.
 
 Layout
 ------

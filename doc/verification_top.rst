@@ -297,6 +297,33 @@ Tests
        command bits. Every RX and TX stamp in the order log and every slow-path stamp must equal
        the testbench's time, and so must TIME_HI:TIME_LO read before and after each spell.
 
+   * - ``large_random``
+     - large
+     - Both venues trade in turn on eight sessions of both modes over both order ports, with
+       random limits, token counts, small windows, host frames and host adjustments, kill
+       switches, disabled sessions and exchange resets. Every order, reject, feed event, counter
+       and the risk state read back are checked against the model.
+   * - ``large_same_instrument``
+     - large
+     - Two decisions on one instrument where only the first fits MAX_LONG, at 10G in consecutive
+       cycles and on a 25G feed port where both land in one cycle.
+   * - ``large_two_venues``
+     - large
+     - Both venues decide on one session that has one token left. The earlier decision wins, and
+       venue 0 in a tie.
+   * - ``large_core_reset``, ``large_feed_reset``, ``large_order_reset``
+     - large
+     - Each reset alone during traffic. Every interface is offered a transfer in the first cycle
+       after the reset, and an order port reset gives link rejects.
+   * - ``large_limits``
+     - large
+     - The token bucket, the send window and the kill switch reached while both venues trigger,
+       checked by count and bound.
+   * - ``large_latency_10g_500``
+     - large
+     - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs
+       ``large_latency_10g`` with 10,000.
+
 The requirement for the line-rate tests is 20,000 frames per port. The 64-byte test runs the full
 count. The 1,500-byte test runs 2,000 frames in CI, and ``make test-long`` runs
 ``top_line_rate_1500b_20k`` from ``dv/lists/long/top.tests`` with the full count.
@@ -304,7 +331,8 @@ count. The 1,500-byte test runs 2,000 frames in CI, and ``make test-long`` runs
 Not yet checked
 ~~~~~~~~~~~~~~~
 
-* 25G, abortable release by verdict prediction and the abort path, which are not built.
+* 25G order ports and the abortable release by verdict prediction, which are tested in the
+  unit testbenches only.
 * Exact prediction of window rejects when the peer window is small, token refill timing, queue
   and log room. Tests keep these limits out of reach except where the check is an invariant.
 * Event merging and lost records under a stalled host stream. The sinks keep every queue from

@@ -125,12 +125,12 @@ the cells between the launch and capture points of the worst path.
      - 34
      - ``frame.beat`` input to ``fields``
    * - dzh_feed
-     - ``g_venue[1]``
-     - 183,541
-     - 28,837
-     - -2,266
-     - 99
-     - ``line_a.payload`` input through ``u_walk.view`` to ``events_q``
+     - ``g_venue[0]``
+     - 159,704
+     - 62,967
+     - -86.3
+     - 49
+     - ``line_b.payload`` input to ``u_line_b.queue_data``
    * - dzh_book
      - ``g_venue[1]``
      - 77,299
@@ -188,10 +188,11 @@ the 300 ps margin. dzh_ord grew with the 16-byte TX datapath and keeps a combina
 28 levels from its ``risk`` inputs back to ``risk.tx_start``, which the unit timing covers only
 through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
 ``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
-from the earlier run. The dzh_feed row is from the walker before its pipeline was split. The
-pipelined walker, with the 8 KiB lines, reached 1.7 ps over 55 levels in ``make synth-feed``, on
-a path from ``line_a.payload`` through the line buffers and the A/B arbitration to the read
-queue of line B, and the decoder's own paths had at least 389 ps.
+from the earlier run. The dzh_feed row was measured by ``make synth-feed`` on the
+pipelined walker with the 32 KiB lines. It fails by 86 ps on a path from the payload input of a
+line through its write and read side to the line's read queue. The pipelined walker with the
+earlier 8 KiB lines reached 1.7 ps over 55 levels, and the decoder's own paths had at least
+389 ps.
 
 Layout
 ------

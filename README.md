@@ -109,7 +109,7 @@ Every figure below was printed by a test of `make test` (select one with
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | A/B arbitration model | 861,586 states, no error | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin (see known issues) | `make synth-<unit>` |
+| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_feed misses the clock and dzh_risk the 300 ps margin (see known issues) | `make synth-<unit>` |
 
 ## Known issues
 
@@ -120,7 +120,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 |---|---|
 | Large-build scoreboard | `large_random`, `large_core_reset`, `large_feed_reset`, `large_order_reset` and `large_limits` fail in the testbench. Its invariant checks walk the order log in record order and expect rising order ids, but the log takes the two order ports in turn. The wire sequence check is not reset by a core reset, and `large_random` reads 45 event records against the model's 39 for a reason not yet found. |
 | `feed_ab_full` fails | With 32 KiB lines a gap is released for a full line only while packets still arrive behind it, so the last gaps of this mix each wait out the 100,000-cycle hold and the run ends on its watchdog. Its checks pass after about 2.5 million cycles. |
-| dzh_feed timing margin | The pipelined walker reached 1.7 ps of slack before placement in `make synth-feed` (with the earlier 8 KiB lines), short of the 300 ps margin, on a 55-level path from `line_a.payload` through the line buffers and the A/B arbitration to the read queue of line B. The decoder's own paths have at least 389 ps. The unit with its 32 KiB lines has not been through synthesis yet. |
+| dzh_feed misses the clock | Worst slack -86.3 ps before placement (`make synth-feed`) on a 49-level path from `line_b.payload` through the line's write and read side to its read queue, after three attempts in all. The pipelined walker itself has at least 389 ps on its own paths (measured with the earlier 8 KiB lines, where the unit reached 1.7 ps). |
 | dzh_risk timing margin | Worst slack 113.6 ps before placement (`make synth-risk`), short of the 300 ps margin, on a 47-level path from `dec.pre` to a bank write buffer entry. |
 | dzh_ord size and loop | 477,838 cells (`make synth-ord`), more than before the 16-byte datapath. `risk.tx_start` is driven through 28 levels of logic from `risk.order`, because a bypassing order starts in its arrival cycle. The unit meets the clock by 668.6 ps with the assumed port delays, and the loop through dzh_risk is not timed as a whole. |
 | Old triggers | The order port keeps the verdicts of the last 64 frames of a trigger port. An abortable order triggered by a packet held longer than that is aborted. |

@@ -245,7 +245,8 @@ survivors, two tests were added and the test column of their rows was changed to
   verdict is checked against the reference model. It kills row 28.
 
 Both tests pass on the RTL, and the pcs_rx and risk test lists still pass in full. The final run
-of all 30 rows with ``python3 scripts/mutants.py run --jobs 4`` gave:
+of all 30 rows, after rows 1, 2, 6, 7, 10, 18, 20, 27 and 29 left the table with the 25G rewrite of
+dzh_pcs_tx and rows 31 to 39 were drawn in their place, gave:
 
 .. list-table::
    :header-rows: 1
@@ -254,9 +255,9 @@ of all 30 rows with ``python3 scripts/mutants.py run --jobs 4`` gave:
    * - Outcome
      - Rows
    * - killed
-     - 26
+     - 27
    * - survived, shown equivalent by eqy
-     - 3 (rows 1, 19 and 23)
+     - 2 (rows 19 and 23)
    * - survived, waived
      - 1 (row 11)
    * - does not build, line gone or time-out

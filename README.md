@@ -108,6 +108,7 @@ Every figure below was printed by a test of `make test` (select one with
 | Feed ports at 10G, 1,500-byte frames of 16-byte messages | 2,000 frames per port, none lost | `top_line_rate_1500b_2k` |
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
+| Planted test bugs | 30 rows, 27 killed, 2 shown equivalent, 1 waived | `make mutants` |
 | A/B arbitration model | 861,586 states, no error | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_feed misses the clock and dzh_risk the 300 ps margin (see known issues) | `make synth-<unit>` |
 

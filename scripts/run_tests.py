@@ -13,7 +13,9 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BAD = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "-Wno-fatal",
@@ -65,17 +67,41 @@ def read_known(paths):
     return known
 
 
+LONG_FUNCTION = 50000
+FUNCTION_START = re.compile(r"^[A-Za-z].*\) \{$")
+
+
+def longest_function(path):
+    longest = start = 0
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle):
+            if FUNCTION_START.match(line):
+                longest = max(longest, number - start)
+                start = number
+        longest = max(longest, number - start)
+    return longest
+
+
 def build(key, test, out_dir, jobs):
     obj = out_dir / key
     obj.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(obj), "--top-module", test.top, "-j", str(jobs),
-           "-o", "sim", "-f", test.flist]
+    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(obj), "--top-module", test.top, "-o", "sim", "-f",
+           test.flist]
     if test.build == "small":
         cmd.insert(1, "+define+DZH_BUILD_SMALL")
     log = obj / "build.log"
     start = time.time()
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            # Verilator inlines every testbench task into the initial block that calls it, and gcc
+            # takes over ten minutes to optimize such a function, so files holding one build at -O0,
+            # without the precompiled header made at -O1.
+            slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
+                    if longest_function(p) > LONG_FUNCTION]
+            (obj / "long_functions.mk").write_text("".join(f"{name}: CPPFLAGS += -O0\n{name}: VK_PCH_I_FAST =\n" for name in slow))
+            make = ["make", "-C", str(obj), "-f", f"V{test.top}.mk", "-f", "long_functions.mk", "-j", str(jobs)]
+            result = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return key, result.returncode == 0 and (obj / "sim").exists(), time.time() - start, log
 
 

@@ -16,6 +16,7 @@ rtl/if/dzh_ts_if.sv
 rtl/lib/dzh_sync_bits.sv
 rtl/lib/dzh_sync_pulse.sv
 rtl/lib/dzh_ram_sp.sv
+rtl/lib/dzh_copy_pair.sv
 rtl/lib/dzh_ram_1r1w.sv
 rtl/lib/dzh_csr_read.sv
 rtl/pcs_rx/dzh_pcs_rx_pkg.sv

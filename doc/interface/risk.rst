@@ -414,7 +414,7 @@ that it never overflows, and the measured worst case is given below.
      - 36,000 decisions (3,098 of them two in one cycle), 31,722 accepted and 4,278 rejected
        with ``REJ_LOG`` because log room returns one place per cycle, none rejected with
        ``REJ_NO_STATE``. Every result and the final state of all 96 instruments equal the
-       reference model. Write buffer peak 2 of 8.
+       reference model. Write buffer peak 3 of 8.
 
 After ``core_rst`` a sweep clears every instrument entry and every limit profile to zero, one
 row per bank per cycle, which takes NUM_INSTR / 4 cycles (4,096 in the large build, 512 in the

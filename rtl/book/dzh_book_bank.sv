@@ -29,6 +29,7 @@ module dzh_book_bank
   logic            [ENTRIES-1:0][       1:0] pending;
   logic            [ENTRIES-1:0][ROW_AW-1:0] entry_row;
   dzh_book_state_t [ENTRIES-1:0]             entry_data;
+  logic            [ENTRIES-1:0][       1:0] written;
 
   logic            [ENTRIES-1:0]             in_use;
   logic            [ENTRIES-1:0]             push_match;
@@ -57,56 +58,6 @@ module dzh_book_bank
     end
   end
 
-  // read steering, to the copy with fewer writes waiting
-  logic [COUNT_BITS-1:0] waiting   [2];
-  logic                  read_copy;
-  logic                  tie_copy;
-
-  always_comb begin
-    waiting[0] = '0;
-    waiting[1] = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      waiting[0] += COUNT_BITS'(pending[e][0]);
-      waiting[1] += COUNT_BITS'(pending[e][1]);
-    end
-    if (waiting[0] == waiting[1]) begin
-      read_copy = tie_copy;
-    end else begin
-      read_copy = waiting[1] < waiting[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tie_copy <= 1'b0;
-    end else if (read_en) begin
-      tie_copy <= !read_copy;
-    end
-  end
-
-  // drain, each copy writes its lowest waiting entry when not read
-  logic            [1:0][ENTRIES-1:0] drain;
-  logic            [1:0]              drain_any;
-  logic            [1:0][ ROW_AW-1:0] drain_row;
-  dzh_book_state_t [1:0]              drain_data;
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      drain[c] = '0;
-      drain_row[c] = '0;
-      drain_data[c] = '0;
-      for (int e = ENTRIES - 1; e >= 0; e--) begin
-        if (pending[e][c]) begin
-          drain[c] = '0;
-          drain[c][e] = 1'b1;
-          drain_row[c] = entry_row[e];
-          drain_data[c] = entry_data[e];
-        end
-      end
-      drain_any[c] = |drain[c] && !(read_en && read_copy == c[0]) && !sweep_en;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
       pending <= '0;
@@ -116,7 +67,7 @@ module dzh_book_bank
           pending[e] <= 2'b11;
         end else begin
           for (int c = 0; c < 2; c++) begin
-            if (drain_any[c] && drain[c][e]) begin
+            if (written[e][c]) begin
               pending[e][c] <= 1'b0;
             end
           end
@@ -141,62 +92,36 @@ module dzh_book_bank
     end
   end
 
-  // two copies with the same contents
-  logic            [1:0]             ram_en;
-  logic            [1:0]             ram_we;
-  logic            [1:0][ROW_AW-1:0] ram_addr;
-  dzh_book_state_t [1:0]             ram_wdata;
-  dzh_book_state_t                   ram_rdata [2];
+  // two copies, the buffer wins over their read data
+  dzh_book_state_t              copy_data;
+  logic            [ROW_AW-1:0] read_row_q;
 
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      if (sweep_en) begin
-        ram_en[c]    = 1'b1;
-        ram_we[c]    = 1'b1;
-        ram_addr[c]  = sweep_row;
-        ram_wdata[c] = '0;
-      end else if (read_en && read_copy == c[0]) begin
-        ram_en[c]    = 1'b1;
-        ram_we[c]    = 1'b0;
-        ram_addr[c]  = read_row;
-        ram_wdata[c] = '0;
-      end else begin
-        ram_en[c]    = drain_any[c];
-        ram_we[c]    = 1'b1;
-        ram_addr[c]  = drain_row[c];
-        ram_wdata[c] = drain_data[c];
-      end
-    end
-  end
-
-  for (genvar c = 0; c < 2; c++) begin : g_copy
-    dzh_ram_sp #(
-        .DEPTH(ROWS),
-        .WIDTH($bits(dzh_book_state_t))
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_en[c]),
-        .we   (ram_we[c]),
-        .addr (ram_addr[c]),
-        .wdata(ram_wdata[c]),
-        .rdata(ram_rdata[c])
-    );
-  end
-
-  // read data, the buffer wins over the RAM; an entry leaves only when both
-  // copies hold it, so a read that misses the buffer finds it in either copy
-  logic              read_copy_q;
-  logic [ROW_AW-1:0] read_row_q;
+  dzh_copy_pair #(
+      .ENTRIES(ENTRIES),
+      .ROWS   (ROWS),
+      .WIDTH  ($bits(dzh_book_state_t))
+  ) u_copies (
+      .clk       (clk),
+      .rst       (rst),
+      .pending   (pending),
+      .entry_row (entry_row),
+      .entry_data(entry_data),
+      .written   (written),
+      .read_en   (read_en),
+      .read_row  (read_row),
+      .read_data (copy_data),
+      .sweep_en  (sweep_en),
+      .sweep_row (sweep_row)
+  );
 
   always_ff @(posedge clk) begin
     if (read_en) begin
-      read_copy_q <= read_copy;
-      read_row_q  <= read_row;
+      read_row_q <= read_row;
     end
   end
 
   always_comb begin
-    read_data = read_copy_q ? ram_rdata[1] : ram_rdata[0];
+    read_data = copy_data;
     for (int e = 0; e < ENTRIES; e++) begin
       if (in_use[e] && entry_row[e] == read_row_q) begin
         read_data = entry_data[e];

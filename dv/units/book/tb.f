@@ -7,6 +7,7 @@ rtl/if/dzh_csr_if.sv
 rtl/lib/dzh_csr_read.sv
 rtl/if/dzh_tbl_if.sv
 rtl/lib/dzh_ram_sp.sv
+rtl/lib/dzh_copy_pair.sv
 rtl/book/dzh_book_hash.sv
 rtl/book/dzh_book_lookup.sv
 rtl/book/dzh_book_bank.sv

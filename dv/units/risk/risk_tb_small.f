@@ -8,6 +8,8 @@ rtl/if/dzh_csr_if.sv
 rtl/if/dzh_tbl_if.sv
 rtl/if/dzh_hostq_if.sv
 rtl/lib/dzh_ram_sp.sv
+rtl/lib/dzh_csr_read.sv
+rtl/lib/dzh_copy_pair.sv
 rtl/risk/dzh_risk_pkg.sv
 rtl/risk/dzh_risk_bank.sv
 rtl/risk/dzh_risk_instr.sv

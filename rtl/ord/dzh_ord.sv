@@ -640,20 +640,14 @@ module dzh_ord
   // register writes
   logic [    CSR_AW-1:0] addr;
   logic                  in_session;
-  logic                  in_port;
   logic [SESSION_AW-1:0] session_index;
-  logic [    PORT_W-1:0] port_index;
   logic [           5:0] session_offset;
-  logic [           7:0] port_offset;
 
   assign addr = csr.req.addr;
   assign in_session = addr >= SESSION_BASE &&
       32'(addr) < 32'(SESSION_BASE) + NUM_SESSIONS * 32'(SESSION_STRIDE);
-  assign in_port = addr >= PORT_BASE && 32'(addr) < 32'(PORT_BASE) + NUM_PORTS * 32'(PORT_STRIDE);
   assign session_index = SESSION_AW'((addr - SESSION_BASE) >> 6);
   assign session_offset = addr[5:0];
-  assign port_index = PORT_W'((addr - PORT_BASE) >> 8);
-  assign port_offset = addr[7:0];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -673,62 +667,67 @@ module dzh_ord
     end
   end
 
-  // register reads, two cycles
-  logic [CSR_DW-1:0] read_data;
-  logic [CSR_DW-1:0] read_q;
-  logic [CSR_DW-1:0] read_qq;
+  // register reads
+  logic [    CSR_AW-1:0] read_addr;
+  logic [    CSR_DW-1:0] read_value;
+  logic                  read_in_session;
+  logic                  read_in_port;
+  logic [SESSION_AW-1:0] read_session;
+  logic [    PORT_W-1:0] read_port;
+
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_ORD])
+  );
+
+  assign read_in_session = read_addr >= SESSION_BASE &&
+      32'(read_addr) < 32'(SESSION_BASE) + NUM_SESSIONS * 32'(SESSION_STRIDE);
+  assign read_in_port = read_addr >= PORT_BASE &&
+      32'(read_addr) < 32'(PORT_BASE) + NUM_PORTS * 32'(PORT_STRIDE);
+  assign read_session = SESSION_AW'((read_addr - SESSION_BASE) >> 6);
+  assign read_port = PORT_W'((read_addr - PORT_BASE) >> 8);
 
   always_comb begin
-    read_data = '0;
-    if (csr.req.valid && !csr.req.write) begin
-      if (in_session) begin
-        case (6'(session_offset))
-          6'(ORD_SESSION_ACK): read_data = ack[session_index];
-          6'(ORD_SESSION_WINDOW): read_data = 32'(window[session_index]);
-          6'(ORD_SESSION_STATUS):
-          read_data = {
-            28'd0,
-            sess_tcp[session_index].down,
-            tmpl_valid[session_index],
-            tmpl_active[session_index],
-            commit_pending[session_index] || commit[session_index]
-          };
-          6'(ORD_SESSION_SND_NXT): read_data = sess_tcp[session_index].snd_nxt;
-          6'(ORD_SESSION_SND_UNA): read_data = sess_tcp[session_index].snd_una;
-          6'(ORD_SESSION_PEER_WND): read_data = sess_tcp[session_index].peer_wnd;
-          default: ;
-        endcase
-      end else if (in_port) begin
-        case (port_offset)
-          8'(ORD_PORT_TX_FRAMES): read_data = tx_frames[port_index];
-          8'(ORD_PORT_HOST_FRAMES): read_data = host_frames[port_index];
-          8'(ORD_PORT_HOST_SEQ): read_data = host_seq[port_index];
-          8'(ORD_PORT_ABORTS): read_data = aborts[port_index];
-          8'(ORD_PORT_PENDING_ABORTS): read_data = pending_aborts[port_index];
-          default: ;
-        endcase
-      end else begin
-        case (addr)
-          ORD_TXI_DISCARDS: read_data = txi_discards;
-          ORD_REFUSED: read_data = refused;
-          ORD_LOG_ORDERS: read_data = log_orders;
-          ORD_ERRORS: read_data = {30'd0, hold_error, queue_error};
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_q  <= '0;
-      read_qq <= '0;
+    read_value = '0;
+    if (read_in_session) begin
+      case (6'(read_addr[5:0]))
+        6'(ORD_SESSION_ACK): read_value = ack[read_session];
+        6'(ORD_SESSION_WINDOW): read_value = 32'(window[read_session]);
+        6'(ORD_SESSION_STATUS):
+        read_value = {
+          28'd0,
+          sess_tcp[read_session].down,
+          tmpl_valid[read_session],
+          tmpl_active[read_session],
+          commit_pending[read_session] || commit[read_session]
+        };
+        6'(ORD_SESSION_SND_NXT): read_value = sess_tcp[read_session].snd_nxt;
+        6'(ORD_SESSION_SND_UNA): read_value = sess_tcp[read_session].snd_una;
+        6'(ORD_SESSION_PEER_WND): read_value = sess_tcp[read_session].peer_wnd;
+        default: ;
+      endcase
+    end else if (read_in_port) begin
+      case (read_addr[7:0])
+        8'(ORD_PORT_TX_FRAMES): read_value = tx_frames[read_port];
+        8'(ORD_PORT_HOST_FRAMES): read_value = host_frames[read_port];
+        8'(ORD_PORT_HOST_SEQ): read_value = host_seq[read_port];
+        8'(ORD_PORT_ABORTS): read_value = aborts[read_port];
+        8'(ORD_PORT_PENDING_ABORTS): read_value = pending_aborts[read_port];
+        default: ;
+      endcase
     end else begin
-      read_q  <= read_data;
-      read_qq <= read_q;
+      case (read_addr)
+        ORD_TXI_DISCARDS: read_value = txi_discards;
+        ORD_REFUSED: read_value = refused;
+        ORD_LOG_ORDERS: read_value = log_orders;
+        ORD_ERRORS: read_value = {30'd0, hold_error, queue_error};
+        default: ;
+      endcase
     end
   end
-
-  assign csr.rdata[CSR_T_ORD] = read_qq;
 
 endmodule

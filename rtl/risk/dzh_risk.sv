@@ -343,10 +343,8 @@ module dzh_risk
   end
 
   // registers
-  logic              read_valid;
   logic [CSR_AW-1:0] read_addr;
   logic [CSR_DW-1:0] read_value;
-  logic [CSR_DW-1:0] read_result;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -397,17 +395,13 @@ module dzh_risk
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_valid  <= 1'b0;
-      read_result <= '0;
-    end else begin
-      read_valid  <= csr.req.valid && !csr.req.write;
-      read_result <= read_valid ? read_value : '0;
-    end
-    read_addr <= csr.req.addr;
-  end
-
-  assign csr.rdata[CSR_T_RISK] = read_result;
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_RISK])
+  );
 
 endmodule

@@ -201,6 +201,11 @@ module dzh_ord_port
   assign bypass_lane = lane;
   assign host_start = start_host;
 
+  // feed ports never hold a session frame, because txi discards one that names a feed port
+  logic host_session;
+
+  assign host_session = ORDER && host_desc.session_mode;
+
   // frame context
   tmpl_fmt_t start_fmt;
   field_val_t start_value;
@@ -228,7 +233,7 @@ module dzh_ord_port
       start_map = start_fmt.map;
       start_length = {1'b0, start_fmt.length};
     end else begin
-      start_map = host_desc.session_mode ? host_map(host_desc.ip_ofs, host_desc.tcp_ofs) : '0;
+      start_map = host_session ? host_map(host_desc.ip_ofs, host_desc.tcp_ofs) : '0;
       start_length = host_desc.length;
     end
   end
@@ -253,7 +258,7 @@ module dzh_ord_port
 
   always_ff @(posedge clk) begin
     if (started_any) begin
-      cur_kind <= start_order ? KIND_ORDER : host_desc.session_mode ? KIND_SESSION : KIND_RAW;
+      cur_kind <= start_order ? KIND_ORDER : host_session ? KIND_SESSION : KIND_RAW;
       cur_session <= start_session;
       cur_bytes <= start_order ? tmpl_bytes[start_session] : host_desc.bytes;
       cur_map <= start_map;
@@ -267,7 +272,7 @@ module dzh_ord_port
   end
 
   // allocation
-  assign alloc_valid   = ORDER && (start_order || (start_host && host_desc.session_mode));
+  assign alloc_valid   = ORDER && (start_order || (start_host && host_session));
   assign alloc_session = start_session;
   // the next values are summed from flops ahead of the start choice, so only a select
   // follows it
@@ -433,7 +438,14 @@ module dzh_ord_port
   end
 
   assign raw = from_host ? buf_read_data : row_data[BEAT_W*next_index[0]+:BEAT_W];
-  assign patched = patch_beat(raw, next_index, cur_map, beat_value);
+  if (ORDER) begin : g_patch
+    assign patched = patch_beat(raw, next_index, cur_map, beat_value);
+  end else begin : g_raw
+    assign patched = raw;
+
+    logic unused;
+    assign unused = ^beat_value;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -640,7 +652,7 @@ module dzh_ord_port
   always_ff @(posedge clk) begin
     if (rst) begin
       host_seq <= '0;
-    end else if (start_host && host_desc.session_mode && ORDER) begin
+    end else if (start_host && host_session) begin
       host_seq <= snd_nxt[start_session];
     end
   end

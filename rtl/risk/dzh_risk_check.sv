@@ -414,6 +414,9 @@ module dzh_risk_check
   logic [RISK_LANES-1:0][RISK_LANES-1:0] tokens_ok;
   logic [RISK_LANES-1:0][RISK_LANES-1:0] window_ok;
   logic [RISK_LANES-1:0][RISK_LANES-1:0] room_ok;
+  logic [NUM_SESSIONS-1:0][RISK_LANES-1:0] session_tokens_ok;
+  logic [NUM_SESSIONS-1:0][RISK_LANES-1:0] session_window_ok;
+  logic [NUM_SESSIONS-1:0][RISK_LANES-1:0] session_room_ok;
   logic [RISK_LANES-1:0] log_ok;
 
   always_comb begin
@@ -441,16 +444,25 @@ module dzh_risk_check
           else own_reason[l][a] = REJ_NONE;
         end
 
-        for (int k = 0; k < RISK_LANES; k++) begin
-          tokens_ok[l][k] = tokens_now[session] > TOKEN_W'(unsigned'(k));
-          window_ok[l][k] = $signed(WIN_W'(pending_now[session])) <=
-              $signed(limit_now[session][k+1]);
-          room_ok[l][k] = room_now[session] > 3'(unsigned'(k));
-        end
+        tokens_ok[l] = session_tokens_ok[session];
+        window_ok[l] = session_window_ok[session];
+        room_ok[l]   = session_room_ok[session];
       end
     end
     for (int m = 0; m < RISK_LANES; m++) begin
       log_ok[m] = log_room > LOG_W'(unsigned'(m));
+    end
+  end
+
+  // session limits for every count of earlier accepted lanes, compared once per session and
+  // selected by each lane
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      for (int k = 0; k < RISK_LANES; k++) begin
+        session_tokens_ok[s][k] = tokens_now[s] > TOKEN_W'(unsigned'(k));
+        session_window_ok[s][k] = $signed(WIN_W'(pending_now[s])) <= $signed(limit_now[s][k+1]);
+        session_room_ok[s][k]   = room_now[s] > 3'(unsigned'(k));
+      end
     end
   end
 

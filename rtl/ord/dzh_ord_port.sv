@@ -178,9 +178,10 @@ module dzh_ord_port
   assign start_session = start_head ? head_session :
       start_host ? host_desc.session : lane_order[lane].dec.session;
 
+  // one queue head select serves the start and the drop of a head
   always_comb begin
-    start_entry = head_entry[head_session].entry;
-    if (!start_head) begin
+    start_entry = head_entry[pop_session].entry;
+    if (start_lane) begin
       start_entry.mode = lane_order[lane].mode;
       start_entry.order_id = lane_order[lane].order_id;
       start_entry.venue = lane_order[lane].dec.venue;
@@ -506,10 +507,12 @@ module dzh_ord_port
   assign hold_push = ORDER && (start_order || drop_head);
 
   always_comb begin
+    logic [SESSION_W-1:0] push_session;
+    push_session = drop_head ? drop_session : start_session;
     push_entry = '0;
-    push_entry.entry = drop_head ? head_entry[drop_session].entry : start_entry;
-    push_entry.session = drop_head ? drop_session : start_session;
-    push_entry.bytes = drop_head ? tmpl_bytes[drop_session] : tmpl_bytes[start_session];
+    push_entry.entry = start_entry;
+    push_entry.session = push_session;
+    push_entry.bytes = tmpl_bytes[push_session];
     push_entry.dropped = drop_head;
     push_entry.ended = drop_head;
     if (!drop_head) begin

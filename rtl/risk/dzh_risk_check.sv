@@ -4,9 +4,10 @@ module dzh_risk_check
 (
     input  logic                                   clk,
     input  logic                                   rst,
-    input  dzh_decision_t    [      MSG_SLOTS-1:0] dec           [NUM_VENUES],
-    input  risk_view_t                             slot_view     [NUM_VENUES][MSG_SLOTS],
-    input  risk_view_t                             host_view     [NUM_VENUES],
+    input  dzh_decision_t    [      MSG_SLOTS-1:0] dec              [NUM_VENUES],
+    input  risk_view_t                             slot_view        [NUM_VENUES][MSG_SLOTS],
+    input  logic             [               63:0] slot_max_notional[NUM_VENUES][MSG_SLOTS],
+    input  risk_view_t                             host_view        [NUM_VENUES],
     input  risk_host_t                             host_enter,
     input  logic                                   kill,
     input  dzh_sess_tcp_t    [   NUM_SESSIONS-1:0] sess_tcp,
@@ -15,9 +16,9 @@ module dzh_risk_check
     input  logic             [NUM_ORDER_PORTS-1:0] port_up,
     input  logic                                   log_credit,
     output dzh_order_t       [     RISK_LANES-1:0] order,
-    output dzh_reject_t                            reject        [RISK_LANES],
+    output dzh_reject_t                            reject           [RISK_LANES],
     output dzh_hostres_rsp_t                       hostres_rsp,
-    output risk_commit_bus_t                       commit        [NUM_VENUES],
+    output risk_commit_bus_t                       commit           [NUM_VENUES],
     output logic                                   host_done,
     output risk_host_kind_e                        host_done_kind,
     output logic             [         TBL_DW-1:0] host_rdata,
@@ -48,7 +49,6 @@ module dzh_risk_check
     logic [TH_W-1:0]       delta_after_slot0;
     logic [1:0][TH_W-1:0]  pos_limit;
     logic [63:0]           notional_delta;
-    logic [SUM_W-1:0]      notional_limit;
     logic [1:0][SUM_W-1:0] amount;
     logic [TH_W-1:0]       collar_low;
     logic [TH_W-1:0]       collar_high;
@@ -224,16 +224,15 @@ module dzh_risk_check
           it.notional_from_host = 1'b1;
           it.state.notional = enter_values.notional;
         end
-        it.notional_limit = ~SUM_W'(view.limit.max_notional);
-        magnitude         = $unsigned(price) ^ {32{price[31]}};
-        it.amount         = product_pair(magnitude, qty, price[31]);
+        magnitude       = $unsigned(price) ^ {32{price[31]}};
+        it.amount       = product_pair(magnitude, qty, price[31]);
 
         // collar and quantity
-        it.collar_low     = $unsigned(TH_W'(it.state.ref_px)) - TH_W'(view.limit.collar);
-        it.collar_high    = $unsigned(TH_W'(it.state.ref_px)) + TH_W'(view.limit.collar);
-        it.qty_bad        = qty == '0 || qty > view.limit.max_qty;
+        it.collar_low   = $unsigned(TH_W'(it.state.ref_px)) - TH_W'(view.limit.collar);
+        it.collar_high  = $unsigned(TH_W'(it.state.ref_px)) + TH_W'(view.limit.collar);
+        it.qty_bad      = qty == '0 || qty > view.limit.max_qty;
 
-        item_next[v][i]   = it;
+        item_next[v][i] = it;
       end
     end
   end
@@ -363,8 +362,8 @@ module dzh_risk_check
         notional_after[v][s][1] = 64'(pair_after[0] + pair_after[1]);
 
         // adding the inverted limit leaves the sum negative while it fits
-        check = compress(pair[0], pair[1], item_s1[v][s].notional_limit);
-        check_after = compress(pair_after[0], pair_after[1], item_s1[v][s].notional_limit);
+        check = compress(pair[0], pair[1], ~SUM_W'(slot_max_notional[v][s]));
+        check_after = compress(pair_after[0], pair_after[1], ~SUM_W'(slot_max_notional[v][s]));
         excess = check[0] + check[1];
         notional_ok[v][s][0] = excess[SUM_W-1];
         excess = check_after[0] + check_after[1];

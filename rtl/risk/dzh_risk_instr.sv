@@ -9,9 +9,10 @@ module dzh_risk_instr
     input  logic                             host_pre_req,
     input  logic             [  INSTR_W-1:0] host_pre_instr,
     output logic                             host_pre_issue,
-    input  logic             [MSG_TAG_W-1:0] slot_tag      [MSG_SLOTS],
-    input  logic             [  INSTR_W-1:0] slot_instr    [MSG_SLOTS],
-    output risk_view_t                       slot_view     [MSG_SLOTS],
+    input  logic             [MSG_TAG_W-1:0] slot_tag         [MSG_SLOTS],
+    input  logic             [  INSTR_W-1:0] slot_instr       [MSG_SLOTS],
+    output risk_view_t                       slot_view        [MSG_SLOTS],
+    output logic             [         63:0] slot_max_notional[MSG_SLOTS],
     output risk_view_t                       host_view,
     input  risk_commit_bus_t                 commit,
     input  logic                             limit_req,
@@ -236,6 +237,19 @@ module dzh_risk_instr
       slot_view[s].state = entry_state[index];
       slot_view[s].limit = entry[index].limit;
     end
+  end
+
+  // The notional limit is read a cycle after the decision with its registered tag, which keeps
+  // 64 loads per entry off the decision tag. Limits change only two cycles after a prefetch, so
+  // the read still finds the profile of the decision's own prefetch.
+  for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_limit_late
+    logic [ENTRY_W-1:0] index_q;
+
+    always_ff @(posedge clk) begin
+      index_q <= ENTRY_W'(slot_tag[s]);
+    end
+
+    assign slot_max_notional[s] = entry[index_q].limit.max_notional;
   end
 
   always_comb begin

@@ -14,21 +14,23 @@ module dzh_risk
   localparam int INSTR_ITEM_DELAY = PREFETCH_DIST;
 
   // per-venue instrument state
-  logic                             venue_init_done  [NUM_VENUES];
-  logic                             host_pre_req     [NUM_VENUES];
-  logic                             host_pre_issue   [NUM_VENUES];
-  logic             [MSG_TAG_W-1:0] slot_tag         [NUM_VENUES] [MSG_SLOTS];
-  logic             [  INSTR_W-1:0] slot_instr       [NUM_VENUES] [MSG_SLOTS];
-  risk_view_t                       slot_view        [NUM_VENUES] [MSG_SLOTS];
-  logic             [         63:0] slot_max_notional[NUM_VENUES] [MSG_SLOTS];
-  risk_view_t                       host_view        [NUM_VENUES];
-  risk_commit_bus_t                 commit           [NUM_VENUES];
-  logic                             limit_req        [NUM_VENUES];
-  logic                             limit_take       [NUM_VENUES];
-  logic                             limit_done       [NUM_VENUES];
-  risk_limit_t                      limit_rdata      [NUM_VENUES];
+  logic                             venue_init_done   [NUM_VENUES];
+  logic                             host_pre_req      [NUM_VENUES];
+  logic                             host_pre_issue    [NUM_VENUES];
+  logic             [MSG_TAG_W-1:0] slot_tag          [NUM_VENUES] [MSG_SLOTS];
+  logic             [  INSTR_W-1:0] slot_instr        [NUM_VENUES] [MSG_SLOTS];
+  risk_view_t                       slot_view         [NUM_VENUES] [MSG_SLOTS];
+  logic             [         63:0] slot_max_notional [NUM_VENUES] [MSG_SLOTS];
+  logic             [         31:0] slot_late_pos     [NUM_VENUES] [MSG_SLOTS];
+  logic             [         63:0] slot_late_notional[NUM_VENUES] [MSG_SLOTS];
+  risk_view_t                       host_view         [NUM_VENUES];
+  risk_commit_bus_t                 commit            [NUM_VENUES];
+  logic                             limit_req         [NUM_VENUES];
+  logic                             limit_take        [NUM_VENUES];
+  logic                             limit_done        [NUM_VENUES];
+  risk_limit_t                      limit_rdata       [NUM_VENUES];
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
-  logic                             bank_overflow    [NUM_VENUES];
+  logic                             bank_overflow     [NUM_VENUES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             init_done;
 
@@ -230,27 +232,29 @@ module dzh_risk
     end
 
     dzh_risk_instr u_instr (
-        .clk              (clk),
-        .rst              (rst),
-        .init_done        (venue_init_done[v]),
-        .pre              (dec.pre[v]),
-        .host_pre_req     (host_pre_req[v]),
-        .host_pre_instr   (table_index[INSTR_W-1:0]),
-        .host_pre_issue   (host_pre_issue[v]),
-        .slot_tag         (slot_tag[v]),
-        .slot_instr       (slot_instr[v]),
-        .slot_view        (slot_view[v]),
-        .slot_max_notional(slot_max_notional[v]),
-        .host_view        (host_view[v]),
-        .commit           (commit[v]),
-        .limit_req        (limit_req[v]),
-        .limit_write      (table_write),
-        .limit_index      (table_index[PROFILE_W-1:0]),
-        .limit_wdata      (limit_of(table_data[LIMIT_WORD_W-1:0])),
-        .limit_take       (limit_take[v]),
-        .limit_done       (limit_done[v]),
-        .limit_rdata      (limit_rdata[v]),
-        .overflow         (bank_overflow[v])
+        .clk               (clk),
+        .rst               (rst),
+        .init_done         (venue_init_done[v]),
+        .pre               (dec.pre[v]),
+        .host_pre_req      (host_pre_req[v]),
+        .host_pre_instr    (table_index[INSTR_W-1:0]),
+        .host_pre_issue    (host_pre_issue[v]),
+        .slot_tag          (slot_tag[v]),
+        .slot_instr        (slot_instr[v]),
+        .slot_view         (slot_view[v]),
+        .slot_max_notional (slot_max_notional[v]),
+        .slot_late_pos     (slot_late_pos[v]),
+        .slot_late_notional(slot_late_notional[v]),
+        .host_view         (host_view[v]),
+        .commit            (commit[v]),
+        .limit_req         (limit_req[v]),
+        .limit_write       (table_write),
+        .limit_index       (table_index[PROFILE_W-1:0]),
+        .limit_wdata       (limit_of(table_data[LIMIT_WORD_W-1:0])),
+        .limit_take        (limit_take[v]),
+        .limit_done        (limit_done[v]),
+        .limit_rdata       (limit_rdata[v]),
+        .overflow          (bank_overflow[v])
     );
   end
 
@@ -270,32 +274,34 @@ module dzh_risk
   logic        [NUM_SESSIONS-1:0] hold;
 
   dzh_risk_check u_check (
-      .clk              (clk),
-      .rst              (rst),
-      .dec              (dec.dec),
-      .slot_view        (slot_view),
-      .slot_max_notional(slot_max_notional),
-      .host_view        (host_view),
-      .host_enter       (host_enter),
-      .kill             (kill),
-      .sess_tcp         (risk.sess_tcp),
-      .tx_start         (risk.tx_start),
-      .queue_pop        (risk.queue_pop),
-      .port_up          (risk.port_up),
-      .log_credit       (hostq.log_credit),
-      .order            (risk.order),
-      .reject           (reject),
-      .hostres_rsp      (risk.hostres_rsp),
-      .commit           (commit),
-      .host_done        (host_done),
-      .host_done_kind   (host_done_kind),
-      .host_rdata       (host_rdata),
-      .next_order_id    (next_order_id),
-      .log_room         (log_room),
-      .hold_release     (hold_release),
-      .hold             (hold),
-      .read_session     (read_session),
-      .read_data        (session_rdata)
+      .clk               (clk),
+      .rst               (rst),
+      .dec               (dec.dec),
+      .slot_view         (slot_view),
+      .slot_max_notional (slot_max_notional),
+      .slot_late_pos     (slot_late_pos),
+      .slot_late_notional(slot_late_notional),
+      .host_view         (host_view),
+      .host_enter        (host_enter),
+      .kill              (kill),
+      .sess_tcp          (risk.sess_tcp),
+      .tx_start          (risk.tx_start),
+      .queue_pop         (risk.queue_pop),
+      .port_up           (risk.port_up),
+      .log_credit        (hostq.log_credit),
+      .order             (risk.order),
+      .reject            (reject),
+      .hostres_rsp       (risk.hostres_rsp),
+      .commit            (commit),
+      .host_done         (host_done),
+      .host_done_kind    (host_done_kind),
+      .host_rdata        (host_rdata),
+      .next_order_id     (next_order_id),
+      .log_room          (log_room),
+      .hold_release      (hold_release),
+      .hold              (hold),
+      .read_session      (read_session),
+      .read_data         (session_rdata)
   );
 
   for (genvar l = 0; l < RISK_LANES; l++) begin : g_reject

@@ -4,10 +4,12 @@ module dzh_risk_check
 (
     input  logic                                   clk,
     input  logic                                   rst,
-    input  dzh_decision_t    [      MSG_SLOTS-1:0] dec              [NUM_VENUES],
-    input  risk_view_t                             slot_view        [NUM_VENUES][MSG_SLOTS],
-    input  logic             [               63:0] slot_max_notional[NUM_VENUES][MSG_SLOTS],
-    input  risk_view_t                             host_view        [NUM_VENUES],
+    input  dzh_decision_t    [      MSG_SLOTS-1:0] dec               [NUM_VENUES],
+    input  risk_view_t                             slot_view         [NUM_VENUES][MSG_SLOTS],
+    input  logic             [               63:0] slot_max_notional [NUM_VENUES][MSG_SLOTS],
+    input  logic             [               31:0] slot_late_pos     [NUM_VENUES][MSG_SLOTS],
+    input  logic             [               63:0] slot_late_notional[NUM_VENUES][MSG_SLOTS],
+    input  risk_view_t                             host_view         [NUM_VENUES],
     input  risk_host_t                             host_enter,
     input  logic                                   kill,
     input  dzh_sess_tcp_t    [   NUM_SESSIONS-1:0] sess_tcp,
@@ -16,9 +18,9 @@ module dzh_risk_check
     input  logic             [NUM_ORDER_PORTS-1:0] port_up,
     input  logic                                   log_credit,
     output dzh_order_t       [     RISK_LANES-1:0] order,
-    output dzh_reject_t                            reject           [RISK_LANES],
+    output dzh_reject_t                            reject            [RISK_LANES],
     output dzh_hostres_rsp_t                       hostres_rsp,
-    output risk_commit_bus_t                       commit           [NUM_VENUES],
+    output risk_commit_bus_t                       commit            [NUM_VENUES],
     output logic                                   host_done,
     output risk_host_kind_e                        host_done_kind,
     output logic             [         TBL_DW-1:0] host_rdata,
@@ -173,7 +175,13 @@ module dzh_risk_check
         it.ok    = view.ok;
         it.instr = instr;
         it.state = view.state;
-        it.buy   = side == SIDE_BUY;
+
+        // a decision takes its position and notional in stage 2
+        if (i != ITEM_HOST) begin
+          it.state.pos = '0;
+          it.state.notional = '0;
+        end
+        it.buy = side == SIDE_BUY;
 
         // reference price and profile set by the host in the group ahead or in this one
         if (prev_here && host_s1.instr == instr) begin
@@ -331,6 +339,10 @@ module dzh_risk_check
       for (int i = 0; i < ITEMS; i++) begin
         base_pos[v][i] = $unsigned(item_s1[v][i].state.pos);
         base_notional[v][i] = item_s1[v][i].state.notional;
+        if (i != ITEM_HOST) begin
+          if (!item_s1[v][i].pos_from_host) base_pos[v][i] = slot_late_pos[v][i];
+          if (!item_s1[v][i].notional_from_host) base_notional[v][i] = slot_late_notional[v][i];
+        end
         for (int c = 0; c < COMMITS; c++) begin
           if (commit[v][c].valid && item_s1[v][i].same_prev[c]) begin
             if (!item_s1[v][i].pos_from_host) base_pos[v][i] = $unsigned(commit[v][c].state.pos);

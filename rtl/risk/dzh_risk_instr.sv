@@ -9,10 +9,12 @@ module dzh_risk_instr
     input  logic                             host_pre_req,
     input  logic             [  INSTR_W-1:0] host_pre_instr,
     output logic                             host_pre_issue,
-    input  logic             [MSG_TAG_W-1:0] slot_tag         [MSG_SLOTS],
-    input  logic             [  INSTR_W-1:0] slot_instr       [MSG_SLOTS],
-    output risk_view_t                       slot_view        [MSG_SLOTS],
-    output logic             [         63:0] slot_max_notional[MSG_SLOTS],
+    input  logic             [MSG_TAG_W-1:0] slot_tag          [MSG_SLOTS],
+    input  logic             [  INSTR_W-1:0] slot_instr        [MSG_SLOTS],
+    output risk_view_t                       slot_view         [MSG_SLOTS],
+    output logic             [         63:0] slot_max_notional [MSG_SLOTS],
+    output logic             [         31:0] slot_late_pos     [MSG_SLOTS],
+    output logic             [         63:0] slot_late_notional[MSG_SLOTS],
     output risk_view_t                       host_view,
     input  risk_commit_bus_t                 commit,
     input  logic                             limit_req,
@@ -239,9 +241,11 @@ module dzh_risk_instr
     end
   end
 
-  // The notional limit is read a cycle after the decision with its registered tag, which keeps
-  // 64 loads per entry off the decision tag. Limits change only two cycles after a prefetch, so
-  // the read still finds the profile of the decision's own prefetch.
+  // Position, notional and the notional limit are read a cycle after the decision with its
+  // registered tag, which keeps 160 loads per entry off the decision tag. The entry state then
+  // equals the view of the decision cycle, because every entry follows the commits and only a
+  // prefetch of the same tag, which leaves the decision without state, writes it otherwise.
+  // Limits change only two cycles after a prefetch.
   for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_limit_late
     logic [ENTRY_W-1:0] index_q;
 
@@ -250,6 +254,8 @@ module dzh_risk_instr
     end
 
     assign slot_max_notional[s] = entry[index_q].limit.max_notional;
+    assign slot_late_pos[s] = entry[index_q].state.pos;
+    assign slot_late_notional[s] = entry[index_q].state.notional;
   end
 
   always_comb begin

@@ -175,9 +175,11 @@ Latency is counted in core clock cycles between two words.
   start block, counted at the core clock edge that launches it onto the port.
 
 The latency is the number of core clock cycles from the start point's core edge to the end
-point's launching edge. The targets, in immediate mode on an idle order port, are at most 24 cycles at 25G and
-28 cycles at 10G, with at most 3 cycles between the fastest and the slowest of 10,000 random
-triggers.
+point's launching edge. The targets, in immediate mode on an idle order port, are at most 24 cycles
+with a 25G order port and 28 cycles with a 10G order port, whatever the rate of the feed port,
+because the only term of the latency budget that depends on the rate is the wait for the TX block
+boundary. At every pairing of feed and order port rates, at most 3 cycles lie between the fastest
+and the slowest of 10,000 random triggers.
 
 Ordering rules
 --------------

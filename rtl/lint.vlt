@@ -1,9 +1,6 @@
 `verilator_config
 // package constants serve every unit and both builds, so some are unused in each build
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
-// frame end offsets and MAC byte counts feed the abortable release of dzh_ord, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_rxinfo_if.sv" -match "*'frame_end'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_rxinfo_if.sv" -match "*'rx_bytes'*"
 // dzh_ord holds abort_req from a flop in every cycle, so it does not need to see the waiting block
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dzh_tx_if.sv" -match "*'fcs_waiting'*"
 // no unit reads the running time itself, only the frame timestamps taken from it

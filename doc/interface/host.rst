@@ -47,9 +47,10 @@ its address is held. When a write and a read are both ready to issue in the same
 is issued first and the read one cycle later, so a read of the address being written returns the
 new value.
 
-The read data is the OR of the rdata of every CSR target, sampled CSR_READ_LAT = 2 cycles after
-the request, and of the host block's own registers as they are in the request cycle. It is
-registered once before it reaches s_axil_rdata. The latency is therefore fixed:
+The read data is the OR of the rdata of every CSR target and of the host block's own registers,
+all sampled CSR_READ_LAT = 2 cycles after the request. The host block reads its registers as they
+are in the cycle after the request. The read data is registered once before it reaches
+s_axil_rdata. The latency is therefore fixed:
 
 .. list-table::
    :header-rows: 1

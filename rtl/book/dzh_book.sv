@@ -521,42 +521,33 @@ module dzh_book
   end
 
   // registers
-  logic              csr_read;
+  logic [CSR_AW-1:0] csr_addr;
   logic [CSR_DW-1:0] csr_value;
-  logic [CSR_DW-1:0] csr_stage;
-  logic [CSR_DW-1:0] csr_rdata;
 
-  assign csr_read = csr.req.valid && !csr.req.write;
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (csr_addr),
+      .read_value(csr_value),
+      .rdata     (csr.rdata[CSR_T_BOOK+VENUE])
+  );
 
   always_comb begin
     csr_value = '0;
-    if (csr_read) begin
-      case (csr.req.addr & ~16'h3)
-        venue_addr(
-            8'(VENUE), BOOK_STATUS
-        ): begin
-          csr_value[BOOK_STATUS_INIT_DONE_LSB] = init_done;
-          csr_value[BOOK_STATUS_STALL_LSB] = stall;
-        end
-        venue_addr(8'(VENUE), BOOK_LOOKUPS): csr_value = lookups;
-        venue_addr(8'(VENUE), BOOK_MISSES): csr_value = misses;
-        venue_addr(8'(VENUE), BOOK_STALL_CYCLES): csr_value = stall_cycles;
-        venue_addr(8'(VENUE), BOOK_WB_PEAK): csr_value = CSR_DW'(wb_peak);
-        default: ;
-      endcase
-    end
+    case (csr_addr & ~16'h3)
+      venue_addr(
+          8'(VENUE), BOOK_STATUS
+      ): begin
+        csr_value[BOOK_STATUS_INIT_DONE_LSB] = init_done;
+        csr_value[BOOK_STATUS_STALL_LSB] = stall;
+      end
+      venue_addr(8'(VENUE), BOOK_LOOKUPS): csr_value = lookups;
+      venue_addr(8'(VENUE), BOOK_MISSES): csr_value = misses;
+      venue_addr(8'(VENUE), BOOK_STALL_CYCLES): csr_value = stall_cycles;
+      venue_addr(8'(VENUE), BOOK_WB_PEAK): csr_value = CSR_DW'(wb_peak);
+      default: ;
+    endcase
   end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      csr_stage <= '0;
-      csr_rdata <= '0;
-    end else begin
-      csr_stage <= csr_value;
-      csr_rdata <= csr_stage;
-    end
-  end
-
-  assign csr.rdata[CSR_T_BOOK+VENUE] = csr_rdata;
 
 endmodule

@@ -233,12 +233,12 @@ module dzh_feed
   logic [CSR_AW-1:0] reg_ofs;
   logic reg_hit;
   logic reg_write;
-  logic reg_read;
   logic [CSR_DW-1:0] staged_lo;
   logic [CSR_DW-1:0] snapshot_hi;
-  logic [CSR_DW-1:0] read_data;
-  logic [CSR_DW-1:0] read_q;
-  logic [CSR_DW-1:0] read_qq;
+  logic expected_read;
+  logic [CSR_AW-1:0] read_addr;
+  logic [CSR_AW-1:0] read_ofs;
+  logic [CSR_DW-1:0] read_value;
   logic [CSR_DW-1:0] counter[CNT_TOTAL];
   logic [CNT_TOTAL-1:0][2:0] counter_add;
   logic [CNT_TOTAL-1:0][2:0] counter_add_q;
@@ -248,7 +248,6 @@ module dzh_feed
       8'(VENUE), dzh_regs_pkg::FEED_BLOCK
   ) && reg_ofs[CSR_AW-1:7] == '0;
   assign reg_write = reg_hit && csr.req.write;
-  assign reg_read = reg_hit && !csr.req.write;
   assign expected_load = reg_write && reg_ofs == dzh_regs_pkg::FEED_EXPECTED_HI;
   assign expected_value = {csr.req.wdata, staged_lo};
 
@@ -303,49 +302,55 @@ module dzh_feed
     end
   end
 
-  always_comb begin
-    read_data = '0;
-    case (reg_ofs)
-      dzh_regs_pkg::FEED_CTRL: read_data[dzh_regs_pkg::FEED_CTRL_ENABLE_LSB] = enable;
-      dzh_regs_pkg::FEED_STATUS: begin
-        read_data[dzh_regs_pkg::FEED_STATUS_COMMIT_PENDING_LSB] = commit_pending;
-        read_data[dzh_regs_pkg::FEED_STATUS_WAITING_A_LSB] = waiting[0];
-        read_data[dzh_regs_pkg::FEED_STATUS_WAITING_B_LSB] = waiting[1];
-        read_data[dzh_regs_pkg::FEED_STATUS_LINE_LSB] = sel;
-      end
-      dzh_regs_pkg::FEED_HOLD: read_data = hold;
-      dzh_regs_pkg::FEED_EXPECTED_LO: read_data = expected[31:0];
-      dzh_regs_pkg::FEED_EXPECTED_HI: read_data = snapshot_hi;
-      dzh_regs_pkg::FEED_DUPLICATES: read_data = counter[CNT_DUPLICATES];
-      dzh_regs_pkg::FEED_GAPS: read_data = counter[CNT_GAPS];
-      dzh_regs_pkg::FEED_MALFORMED: read_data = counter[CNT_MALFORMED];
-      dzh_regs_pkg::FEED_UNKNOWN: read_data = counter[CNT_UNKNOWN];
-      dzh_regs_pkg::FEED_DROPPED: read_data = counter[CNT_DROPPED];
-      dzh_regs_pkg::FEED_TAINTED: read_data = counter[CNT_TAINTED];
-      dzh_regs_pkg::FEED_EVENTS_LOST: read_data = counter[CNT_EVENTS_LOST];
-      dzh_regs_pkg::FEED_MESSAGES: read_data = counter[CNT_MESSAGES];
-      dzh_regs_pkg::FEED_PACKETS: read_data = counter[CNT_PACKETS];
-      default: ;
-    endcase
-    if (!reg_read) begin
-      read_data = '0;
-    end
-  end
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_FEED+VENUE])
+  );
 
+  assign read_ofs = read_addr - dzh_regs_pkg::venue_addr(8'(VENUE), dzh_regs_pkg::FEED_BLOCK);
+
+  // Take the upper half of E in the cycle that EXPECTED_LO is decoded, so that both halves come
+  // from one value of E.
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_q <= '0;
-      read_qq <= '0;
-      snapshot_hi <= '0;
+      expected_read <= 1'b0;
+      snapshot_hi   <= '0;
     end else begin
-      read_q  <= read_data;
-      read_qq <= read_q;
-      if (reg_read && reg_ofs == dzh_regs_pkg::FEED_EXPECTED_LO) begin
+      expected_read <= reg_hit && !csr.req.write && reg_ofs == dzh_regs_pkg::FEED_EXPECTED_LO;
+      if (expected_read) begin
         snapshot_hi <= expected[63:32];
       end
     end
   end
 
-  assign csr.rdata[CSR_T_FEED+VENUE] = read_qq;
+  always_comb begin
+    read_value = '0;
+    case (read_ofs)
+      dzh_regs_pkg::FEED_CTRL: read_value[dzh_regs_pkg::FEED_CTRL_ENABLE_LSB] = enable;
+      dzh_regs_pkg::FEED_STATUS: begin
+        read_value[dzh_regs_pkg::FEED_STATUS_COMMIT_PENDING_LSB] = commit_pending;
+        read_value[dzh_regs_pkg::FEED_STATUS_WAITING_A_LSB] = waiting[0];
+        read_value[dzh_regs_pkg::FEED_STATUS_WAITING_B_LSB] = waiting[1];
+        read_value[dzh_regs_pkg::FEED_STATUS_LINE_LSB] = sel;
+      end
+      dzh_regs_pkg::FEED_HOLD: read_value = hold;
+      dzh_regs_pkg::FEED_EXPECTED_LO: read_value = expected[31:0];
+      dzh_regs_pkg::FEED_EXPECTED_HI: read_value = snapshot_hi;
+      dzh_regs_pkg::FEED_DUPLICATES: read_value = counter[CNT_DUPLICATES];
+      dzh_regs_pkg::FEED_GAPS: read_value = counter[CNT_GAPS];
+      dzh_regs_pkg::FEED_MALFORMED: read_value = counter[CNT_MALFORMED];
+      dzh_regs_pkg::FEED_UNKNOWN: read_value = counter[CNT_UNKNOWN];
+      dzh_regs_pkg::FEED_DROPPED: read_value = counter[CNT_DROPPED];
+      dzh_regs_pkg::FEED_TAINTED: read_value = counter[CNT_TAINTED];
+      dzh_regs_pkg::FEED_EVENTS_LOST: read_value = counter[CNT_EVENTS_LOST];
+      dzh_regs_pkg::FEED_MESSAGES: read_value = counter[CNT_MESSAGES];
+      dzh_regs_pkg::FEED_PACKETS: read_value = counter[CNT_PACKETS];
+      default: ;
+    endcase
+  end
 
 endmodule

@@ -56,6 +56,8 @@ module dzh_host
   logic [                CSR_DW-1:0] bus_rdata;
   logic                              unused;
   logic [                CSR_DW-1:0] local_rdata;
+  logic [                CSR_AW-1:0] read_addr;
+  logic [                CSR_DW-1:0] local_value;
   logic [                CSR_DW-1:0] table_rdata;
   logic [                CSR_DW-1:0] scratch;
   logic [                CSR_DW-1:0] log_records;
@@ -113,11 +115,12 @@ module dzh_host
 
   // table engine
   dzh_host_tbl u_tbl (
-      .clk  (clk),
-      .rst  (rst),
-      .req  (csr.req),
-      .rdata(table_rdata),
-      .tbl  (tbl)
+      .clk      (clk),
+      .rst      (rst),
+      .req      (csr.req),
+      .read_addr(read_addr),
+      .rdata    (table_rdata),
+      .tbl      (tbl)
   );
 
   // own registers
@@ -153,31 +156,40 @@ module dzh_host
     end
   end
 
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(local_value),
+      .rdata     (local_rdata)
+  );
+
   always_comb begin
-    local_rdata = table_rdata;
-    case (csr.req.addr)
-      HOST_ID: local_rdata = HOST_ID_RESET;
-      HOST_VERSION: local_rdata = HOST_VERSION_RESET;
+    local_value = table_rdata;
+    case (read_addr)
+      HOST_ID: local_value = HOST_ID_RESET;
+      HOST_VERSION: local_value = HOST_VERSION_RESET;
       HOST_BUILD: begin
-        local_rdata = '0;
-        local_rdata[HOST_BUILD_VENUES_LSB+:HOST_BUILD_VENUES_W] = HOST_BUILD_VENUES_W'(NUM_VENUES);
-        local_rdata[HOST_BUILD_ORDER_PORTS_LSB+:HOST_BUILD_ORDER_PORTS_W] =
+        local_value = '0;
+        local_value[HOST_BUILD_VENUES_LSB+:HOST_BUILD_VENUES_W] = HOST_BUILD_VENUES_W'(NUM_VENUES);
+        local_value[HOST_BUILD_ORDER_PORTS_LSB+:HOST_BUILD_ORDER_PORTS_W] =
             HOST_BUILD_ORDER_PORTS_W'(NUM_ORDER_PORTS);
-        local_rdata[HOST_BUILD_SESSIONS_LSB+:HOST_BUILD_SESSIONS_W] =
+        local_value[HOST_BUILD_SESSIONS_LSB+:HOST_BUILD_SESSIONS_W] =
             HOST_BUILD_SESSIONS_W'(NUM_SESSIONS);
-        local_rdata[HOST_BUILD_RATE_25G_LSB] = HAS_25G;
+        local_value[HOST_BUILD_RATE_25G_LSB] = HAS_25G;
       end
-      HOST_SCRATCH: local_rdata = scratch;
-      HOST_LOG_RECORDS: local_rdata = log_records;
-      HOST_LOG_CREDITS: local_rdata = log_credits;
-      HOST_TXI_FRAMES: local_rdata = txi_frames;
-      HOST_REJ_RECORDS: local_rdata = rej_records;
-      HOST_REJ_LOST: local_rdata = rej_lost;
-      HOST_EVT_RECORDS: local_rdata = evt_records;
-      HOST_EVT_MERGED: local_rdata = evt_merged;
-      HOST_EVT_LOST: local_rdata = evt_lost;
-      HOST_SLOW_FRAMES: local_rdata = slow_frames;
-      HOST_SLOW_DROPPED: local_rdata = slow_dropped;
+      HOST_SCRATCH: local_value = scratch;
+      HOST_LOG_RECORDS: local_value = log_records;
+      HOST_LOG_CREDITS: local_value = log_credits;
+      HOST_TXI_FRAMES: local_value = txi_frames;
+      HOST_REJ_RECORDS: local_value = rej_records;
+      HOST_REJ_LOST: local_value = rej_lost;
+      HOST_EVT_RECORDS: local_value = evt_records;
+      HOST_EVT_MERGED: local_value = evt_merged;
+      HOST_EVT_LOST: local_value = evt_lost;
+      HOST_SLOW_FRAMES: local_value = slow_frames;
+      HOST_SLOW_DROPPED: local_value = slow_dropped;
       default: ;
     endcase
   end

@@ -37,28 +37,27 @@ module dzh_host_axil
     return addr < HOST_BLOCK + 16'h0100 && !writable;
   endfunction
 
-  logic                                       aw_full;
-  logic         [     CSR_AW-1:0]             aw_addr;
-  logic                                       w_full;
-  logic         [     CSR_DW-1:0]             w_data;
-  logic                                       b_pending;
-  logic                                       ar_full;
-  logic         [     CSR_AW-1:0]             ar_addr;
-  logic                                       r_issued;
-  logic                                       r_pending;
-  dzh_csr_req_t                               request;
-  logic         [     CSR_DW-1:0]             r_data;
+  logic                           aw_full;
+  logic         [     CSR_AW-1:0] aw_addr;
+  logic                           w_full;
+  logic         [     CSR_DW-1:0] w_data;
+  logic                           b_pending;
+  logic                           ar_full;
+  logic         [     CSR_AW-1:0] ar_addr;
+  logic                           r_issued;
+  logic                           r_pending;
+  dzh_csr_req_t                   request;
+  logic         [     CSR_DW-1:0] r_data;
 
-  logic                                       aw_fire;
-  logic                                       w_fire;
-  logic                                       b_fire;
-  logic                                       ar_fire;
-  logic                                       r_fire;
-  logic                                       issue_write;
-  logic                                       issue_read;
+  logic                           aw_fire;
+  logic                           w_fire;
+  logic                           b_fire;
+  logic                           ar_fire;
+  logic                           r_fire;
+  logic                           issue_write;
+  logic                           issue_read;
 
-  logic         [READ_STAGES-1:0]             read_stage;
-  logic         [READ_STAGES-1:0][CSR_DW-1:0] local_stage;
+  logic         [READ_STAGES-1:0] read_stage;
 
   assign s_axil_awready = !rst && !aw_full;
   assign s_axil_wready = !rst && !w_full;
@@ -145,7 +144,7 @@ module dzh_host_axil
       ar_addr <= {s_axil_araddr, 2'b00};
     end
     if (read_stage[READ_STAGES-1]) begin
-      r_data <= bus_rdata | local_stage[READ_STAGES-1];
+      r_data <= bus_rdata | local_rdata;
     end
   end
 
@@ -175,13 +174,6 @@ module dzh_host_axil
       read_stage <= '0;
     end else begin
       read_stage <= {read_stage[READ_STAGES-2:0], req.valid && !req.write};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    local_stage[0] <= local_rdata;
-    for (int s = 1; s < READ_STAGES; s++) begin
-      local_stage[s] <= local_stage[s-1];
     end
   end
 

@@ -5,6 +5,7 @@ module dzh_host_tbl
     input  logic                        clk,
     input  logic                        rst,
     input  dzh_csr_req_t                req,
+    input  logic           [CSR_AW-1:0] read_addr,
     output logic           [CSR_DW-1:0] rdata,
            dzh_tbl_if.host              tbl
 );
@@ -32,13 +33,15 @@ module dzh_host_tbl
   logic [   TBL_DW-1:0]             ack_rdata;
   logic                             expired;
   logic [    WORDS-1:0]             staging_hit;
+  logic [    WORDS-1:0]             staging_read;
 
   assign csr_write = req.valid && req.write;
   assign cmd_fire  = csr_write && req.addr == HOST_TBL_CMD;
   assign expired   = busy && !any_ack && wait_count == timeout;
 
   for (genvar w = 0; w < WORDS; w++) begin : g_hit
-    assign staging_hit[w] = req.addr == HOST_TBL_DATA0 + 16'(unsigned'(4 * w));
+    assign staging_hit[w]  = req.addr == HOST_TBL_DATA0 + 16'(unsigned'(4 * w));
+    assign staging_read[w] = read_addr == HOST_TBL_DATA0 + 16'(unsigned'(4 * w));
   end
 
   // responses of the acking targets
@@ -120,17 +123,17 @@ module dzh_host_tbl
   always_comb begin
     rdata = '0;
     for (int w = 0; w < WORDS; w++) begin
-      if (staging_hit[w]) begin
+      if (staging_read[w]) begin
         rdata = staging[w];
       end
     end
-    if (req.addr == HOST_TBL_STATUS) begin
+    if (read_addr == HOST_TBL_STATUS) begin
       rdata[HOST_TBL_STATUS_BUSY_LSB] = busy;
       rdata[HOST_TBL_STATUS_ERROR_LSB] = error;
       rdata[HOST_TBL_STATUS_DROPPED_LSB+:SAT_W] = dropped;
       rdata[HOST_TBL_STATUS_TIMEOUTS_LSB+:SAT_W] = timeouts;
     end
-    if (req.addr == HOST_TBL_TIMEOUT) begin
+    if (read_addr == HOST_TBL_TIMEOUT) begin
       rdata[HOST_TBL_TIMEOUT_CYCLES_LSB+:TIMEOUT_W] = timeout;
     end
   end

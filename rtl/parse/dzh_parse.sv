@@ -358,21 +358,15 @@ module dzh_parse
   end
 
   // registers
-  logic        read_hit;
-  logic [31:0] read_value;
-  logic [31:0] rdata;
-  logic [15:0] read_offset;
-
-  assign read_offset = csr.req.addr - ADDR_ACTION;
+  logic [CSR_AW-1:0] read_addr;
+  logic [CSR_DW-1:0] read_value;
+  logic [      15:0] read_offset;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       miss_action <= PARSE_ACTION_RESET[PARSE_ACTION_MISS_LSB+:2];
       other_drop <= PARSE_ACTION_RESET[PARSE_ACTION_OTHER_DROP_LSB];
       counters <= '0;
-      read_hit <= 1'b0;
-      read_value <= '0;
-      rdata <= '0;
     end else begin
       if (csr.req.valid && csr.req.write && csr.req.addr == ADDR_ACTION) begin
         miss_action <= csr.req.wdata[PARSE_ACTION_MISS_LSB+:2];
@@ -383,20 +377,28 @@ module dzh_parse
           counters[c] <= counters[c] + 32'd1;
         end
       end
-
-      read_hit <= csr.req.valid && !csr.req.write;
-      if (read_offset == 16'h0) begin
-        read_value <= (32'(miss_action) << PARSE_ACTION_MISS_LSB) |
-            (32'(other_drop) << PARSE_ACTION_OTHER_DROP_LSB);
-      end else if (read_offset < 16'(unsigned'(4 * (COUNTERS + 1))) && read_offset[1:0] == 2'b00) begin
-        read_value <= counters[read_offset[5:2]-4'd1];
-      end else begin
-        read_value <= '0;
-      end
-      rdata <= read_hit ? read_value : '0;
     end
   end
 
-  assign csr.rdata[CSR_T_PARSE+PORT] = rdata;
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_PARSE+PORT])
+  );
+
+  assign read_offset = read_addr - ADDR_ACTION;
+
+  always_comb begin
+    read_value = '0;
+    if (read_offset == 16'h0) begin
+      read_value = (32'(miss_action) << PARSE_ACTION_MISS_LSB) |
+          (32'(other_drop) << PARSE_ACTION_OTHER_DROP_LSB);
+    end else if (read_offset < 16'(unsigned'(4 * (COUNTERS + 1))) && read_offset[1:0] == 2'b00) begin
+      read_value = counters[read_offset[5:2]-4'd1];
+    end
+  end
 
 endmodule

@@ -61,9 +61,8 @@ module dzh_pcs_tx
   logic [31:0] frames;
   logic [31:0] aborts;
   logic [31:0] underruns;
-  logic        read_hit;
-  logic [31:0] read_value;
-  logic [31:0] rdata;
+  logic [CSR_AW-1:0] read_addr;
+  logic [CSR_DW-1:0] read_value;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -71,9 +70,6 @@ module dzh_pcs_tx
       frames <= '0;
       aborts <= '0;
       underruns <= '0;
-      read_hit <= 1'b0;
-      read_value <= '0;
-      rdata <= '0;
     end else begin
       // rate follows writes to the rx pcs control register of the port
       if (csr.req.valid && csr.req.write && csr.req.addr == ADDR_RX_CTRL) begin
@@ -82,19 +78,26 @@ module dzh_pcs_tx
       frames <= frames + 32'(start_commit);
       aborts <= aborts + 32'(end_aborted);
       underruns <= underruns + 32'(underrun);
-
-      read_hit <= csr.req.valid && !csr.req.write;
-      case (csr.req.addr)
-        ADDR_STATUS: read_value <= 32'(rate) << PCS_TX_STATUS_RATE_LSB;
-        ADDR_FRAMES: read_value <= frames;
-        ADDR_ABORTS: read_value <= aborts;
-        ADDR_UNDERRUNS: read_value <= underruns;
-        default: read_value <= '0;
-      endcase
-      rdata <= read_hit ? read_value : '0;
     end
   end
 
-  assign csr.rdata[CSR_T_PCS_TX+PORT] = rdata;
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_PCS_TX+PORT])
+  );
+
+  always_comb begin
+    case (read_addr)
+      ADDR_STATUS: read_value = 32'(rate) << PCS_TX_STATUS_RATE_LSB;
+      ADDR_FRAMES: read_value = frames;
+      ADDR_ABORTS: read_value = aborts;
+      ADDR_UNDERRUNS: read_value = underruns;
+      default: read_value = '0;
+    endcase
+  end
 
 endmodule

@@ -151,47 +151,48 @@ module dzh_ts
   end
 
   // register reads
-  logic [31:0] snap_hi;
-  logic [31:0] snap_frac;
-  logic [31:0] read_data;
-  logic [31:0] read_data_q;
+  // Capture all three words at the request, because TIME_LO returns the time of the request
+  // cycle and the read stage decodes the address one cycle later.
+  logic [CSR_AW-1:0] read_addr;
+  logic [CSR_DW-1:0] read_value;
+  logic [      31:0] snap_lo;
+  logic [      31:0] snap_hi;
+  logic [      31:0] snap_frac;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      snap_lo   <= '0;
       snap_hi   <= '0;
       snap_frac <= '0;
     end else if (rd && csr.req.addr == TS_TIME_LO) begin
+      snap_lo   <= now[31:0];
       snap_hi   <= now[63:32];
       snap_frac <= now_frac;
     end
   end
 
-  always_comb begin
-    read_data = '0;
-    if (rd) begin
-      case (csr.req.addr)
-        TS_TIME_LO:   read_data = now[31:0];
-        TS_TIME_HI:   read_data = snap_hi;
-        TS_TIME_FRAC: read_data = snap_frac;
-        TS_INCR_NS:   read_data = {24'b0, incr_ns};
-        TS_INCR_FRAC: read_data = incr_frac;
-        TS_LOAD_LO:   read_data = load_lo;
-        TS_LOAD_HI:   read_data = load_hi;
-        TS_LOAD_FRAC: read_data = load_frac;
-        TS_RX_CORR:   read_data = rx_corr;
-        default:      read_data = '0;
-      endcase
-    end
-  end
+  dzh_csr_read u_csr_read (
+      .clk       (clk),
+      .rst       (rst),
+      .req       (csr.req),
+      .read_addr (read_addr),
+      .read_value(read_value),
+      .rdata     (csr.rdata[CSR_T_TS])
+  );
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_data_q <= '0;
-      csr.rdata[CSR_T_TS] <= '0;
-    end else begin
-      read_data_q <= read_data;
-      csr.rdata[CSR_T_TS] <= read_data_q;
-    end
+  always_comb begin
+    case (read_addr)
+      TS_TIME_LO:   read_value = snap_lo;
+      TS_TIME_HI:   read_value = snap_hi;
+      TS_TIME_FRAC: read_value = snap_frac;
+      TS_INCR_NS:   read_value = {24'b0, incr_ns};
+      TS_INCR_FRAC: read_value = incr_frac;
+      TS_LOAD_LO:   read_value = load_lo;
+      TS_LOAD_HI:   read_value = load_hi;
+      TS_LOAD_FRAC: read_value = load_frac;
+      TS_RX_CORR:   read_value = rx_corr;
+      default:      read_value = '0;
+    endcase
   end
 
 endmodule

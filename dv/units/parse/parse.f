@@ -3,6 +3,7 @@ rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_frame_if.sv
 rtl/if/dzh_parse_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/if/dzh_tbl_if.sv
 rtl/parse/dzh_parse_pkg.sv
 rtl/parse/dzh_parse_fields.sv

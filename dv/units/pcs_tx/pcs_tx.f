@@ -2,6 +2,7 @@ rtl/pkg/dzh_pkg.sv
 rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_tx_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/mac_rx/dzh_crc32_xor.sv
 rtl/pcs_tx/dzh_pcs_tx_pkg.sv
 rtl/pcs_tx/dzh_pcs_tx_enc.sv

@@ -345,32 +345,7 @@ module dzh_book_trig_tb;
       end
     end
 
-    if (!message_malformed[k]) begin
-      book_t updated;
-      updated = prior;
-      case (message_op[k])
-        BOOK_OP_BID: begin
-          if (message_has[k][1]) updated.bid_px = message_field[k][1][31:0];
-          if (message_has[k][2]) updated.bid_qty = message_field[k][2][31:0];
-        end
-        BOOK_OP_ASK: begin
-          if (message_has[k][1]) updated.ask_px = message_field[k][1][31:0];
-          if (message_has[k][2]) updated.ask_qty = message_field[k][2][31:0];
-        end
-        BOOK_OP_TRADE: begin
-          if (message_has[k][1]) updated.last_px = message_field[k][1][31:0];
-          if (message_has[k][2]) updated.last_qty = message_field[k][2][31:0];
-        end
-        BOOK_OP_QUOTE: begin
-          if (message_has[k][1]) updated.bid_px = message_field[k][1][31:0];
-          if (message_has[k][2]) updated.bid_qty = message_field[k][2][31:0];
-          if (message_has[k][3]) updated.ask_px = message_field[k][3][31:0];
-          if (message_has[k][4]) updated.ask_qty = message_field[k][4][31:0];
-        end
-        default: ;
-      endcase
-      book_model[instr] = updated;
-    end
+    book_model[instr] = apply_message(k, prior);
   endfunction
 
   // stream driver, bytes arrive at a set rate and leave the line buffer at up

@@ -21,4 +21,6 @@ rtl/feed/dzh_feed_chk.sv
 rtl/feed/dzh_feed_intake_chk.sv
 dv/units/feed/dzh_feed_bind.sv
 dv/units/feed/dzh_feed_walk_bind.sv
++incdir+dv/units/feed
 dv/units/feed/tb_feed.sv
+dv/units/feed/tb_feed_walk.sv

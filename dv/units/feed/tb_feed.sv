@@ -2,41 +2,7 @@ module tb_feed;
   import dzh_pkg::*;
   import dzh_regs_pkg::*;
 
-  localparam int VENUE = 0;
-  localparam int PORT_A = 2 * VENUE;
-  localparam int PORT_B = 2 * VENUE + 1;
-  localparam int LATENCY = 3;
-  localparam int CSR_INDEX = CSR_T_FEED + VENUE;
-  localparam int TBL_INDEX = TBL_T_FEED + VENUE;
-
-  logic   clk = 1'b0;
-  logic   rst = 1'b1;
-  longint cycle = 0;
-
-  always #1 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  dzh_csr_if csr ();
-  dzh_tbl_if tbl ();
-  dzh_parse_if line_a ();
-  dzh_parse_if line_b ();
-  dzh_ts_if ts ();
-  dzh_msg_if msg ();
-  dzh_hostq_if hostq ();
-
-  dzh_feed #(
-      .VENUE(VENUE)
-  ) u_dut (
-      .clk   (clk),
-      .rst   (rst),
-      .csr   (csr),
-      .tbl   (tbl),
-      .line_a(line_a),
-      .line_b(line_b),
-      .ts    (ts),
-      .msg   (msg),
-      .hostq (hostq)
-  );
+  `include "feed_bench.svh"
 
   // test options
   string test_name;
@@ -46,22 +12,11 @@ module tb_feed;
   int hold_cycles;
   int packets;
   int stall_percent;
-  int max_cycles;
-  int errors = 0;
   bit verbose;
   int seed;
   int verdict_delay = 0;
 
   // reference model state
-  typedef struct {
-    bit       en;
-    bit       little;
-    bit       sgn;
-    bit [1:0] width;
-    bit [2:0] slot;
-    bit [7:0] offset;
-  } desc_t;
-
   desc_t active_desc[32][8];
   desc_t shadow_desc[32][8];
   bit active_type_en[32];
@@ -108,10 +63,6 @@ module tb_feed;
     int frame_id;
     logic [63:0] rx_ts;
   endclass
-
-  function automatic int width_bytes(bit [1:0] code);
-    return 1 << code;
-  endfunction
 
   function automatic logic [63:0] model_field(packet p, int first, desc_t d);
     logic [63:0] value;
@@ -428,11 +379,6 @@ module tb_feed;
   longint open_cycle[8];
   longint open_start_cycle;
 
-  function automatic void fail(string text);
-    $display("ERROR @%0d: %s", cycle, text);
-    errors++;
-  endfunction
-
   function automatic longint expected_cycle(exp_msg_t m, int ofs);
     longint key;
     key = (longint'(m.frame_id % 65536) << 16) | longint'(ofs);
@@ -603,73 +549,6 @@ module tb_feed;
     end
   end
 
-  // watchdog
-  always @(posedge clk) begin
-    if (cycle > max_cycles) begin
-      $display("watchdog expired after %0d cycles", cycle);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
-
-  // host bus tasks
-  task automatic csr_write(logic [15:0] addr, logic [31:0] data);
-    @(negedge clk);
-    csr.req.valid = 1;
-    csr.req.write = 1;
-    csr.req.addr  = addr;
-    csr.req.wdata = data;
-    @(negedge clk);
-    csr.req = '0;
-  endtask
-
-  task automatic csr_read(logic [15:0] addr, output logic [31:0] data);
-    @(negedge clk);
-    csr.req.valid = 1;
-    csr.req.write = 0;
-    csr.req.addr  = addr;
-    csr.req.wdata = '0;
-    @(negedge clk);
-    csr.req = '0;
-    if (csr.rdata[CSR_INDEX] !== '0) fail($sformatf("read of %h answered a cycle early", addr));
-    @(negedge clk);
-    data = csr.rdata[CSR_INDEX];
-  endtask
-
-  task automatic tbl_access(bit write, dzh_table_e id, int index, logic [255:0] wdata,
-                            output logic [255:0] rdata);
-    int waited;
-    @(negedge clk);
-    tbl.req.valid = 1;
-    tbl.req.write = write;
-    tbl.req.table_id = id;
-    tbl.req.index = TBL_IDX_W'(index);
-    tbl.req.wdata = wdata;
-    @(negedge clk);
-    tbl.req = '0;
-    waited  = 0;
-    while (!tbl.rsp[TBL_INDEX].ack) begin
-      @(negedge clk);
-      if (++waited > 20) begin
-        fail("table access not acknowledged");
-        break;
-      end
-    end
-    rdata = tbl.rsp[TBL_INDEX].rdata;
-  endtask
-
-  function automatic logic [255:0] desc_word(desc_t d);
-    logic [255:0] w;
-    w = '0;
-    w[0] = d.en;
-    w[1] = d.little;
-    w[2] = d.sgn;
-    w[5:4] = d.width;
-    w[10:8] = d.slot;
-    w[23:16] = d.offset;
-    return w;
-  endfunction
-
   task automatic write_tables();
     logic [255:0] rdata;
     for (int t = 0; t < 32; t++) begin
@@ -761,7 +640,8 @@ module tb_feed;
     return $urandom_range(1, 8);
   endfunction
 
-  function automatic packet make_packet(longint unsigned seq, int count);
+  // packet header, sequence number and message count
+  function automatic packet new_packet(longint unsigned seq, int count);
     packet p;
     p = new();
     p.good = 1;
@@ -774,6 +654,12 @@ module tb_feed;
     p.data.push_back(count[7:0]);
     p.data.push_back($urandom());
     p.data.push_back($urandom());
+    return p;
+  endfunction
+
+  function automatic packet make_packet(longint unsigned seq, int count);
+    packet p;
+    p = new_packet(seq, count);
     for (int i = 0; i < count; i++) begin
       int type_byte;
       int mlen;
@@ -1232,17 +1118,7 @@ module tb_feed;
 
   function automatic packet sized_packet(longint unsigned seq, int count, int length);
     packet p;
-    p = new();
-    p.good = 1;
-    p.cut = 0;
-    p.frame_id = frame_counter;
-    frame_counter = (frame_counter + 1) % 65536;
-    p.rx_ts = {$urandom(), $urandom()};
-    for (int i = 7; i >= 0; i--) p.data.push_back(seq[8*i+:8]);
-    p.data.push_back(count[15:8]);
-    p.data.push_back(count[7:0]);
-    p.data.push_back($urandom());
-    p.data.push_back($urandom());
+    p = new_packet(seq, count);
     for (int i = 0; i < count; i++) begin
       int type_byte;
       type_byte = $urandom_range(32, 255);
@@ -1631,18 +1507,8 @@ module tb_feed;
     end
     $display("test %s mode %s packets %0d stall %0d", test_name, mode, packets, stall_percent);
 
-    csr.req = '0;
-    tbl.req = '0;
-    ts.now = '0;
-    ts.rx_ts = '0;
-    ts.tx_ts = '0;
-    line_a.frame_end = '0;
-    line_a.tcp = '0;
-    line_a.slow = '0;
+    bench_quiet();
     line_a.link = '0;
-    line_b.frame_end = '0;
-    line_b.tcp = '0;
-    line_b.slow = '0;
     line_b.link = '0;
     model_expected = 0;
     model_enable = 0;

@@ -2,66 +2,13 @@ module tb_feed_walk;
   import dzh_pkg::*;
   import dzh_regs_pkg::*;
 
-  localparam int VENUE = 0;
-  localparam int PORT_A = 2 * VENUE;
-  localparam int LATENCY = 3;
+  `include "feed_bench.svh"
+
   localparam int SHORTEST = 16;
-  localparam int CSR_INDEX = CSR_T_FEED + VENUE;
-  localparam int TBL_INDEX = TBL_T_FEED + VENUE;
-  localparam int MAX_CYCLES = 200000;
-
-  logic   clk = 1'b0;
-  logic   rst = 1'b1;
-  longint cycle = 0;
-
-  always #1 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  dzh_csr_if csr ();
-  dzh_tbl_if tbl ();
-  dzh_parse_if line_a ();
-  dzh_parse_if line_b ();
-  dzh_ts_if ts ();
-  dzh_msg_if msg ();
-  dzh_hostq_if hostq ();
-
-  dzh_feed #(
-      .VENUE(VENUE)
-  ) u_dut (
-      .clk   (clk),
-      .rst   (rst),
-      .csr   (csr),
-      .tbl   (tbl),
-      .line_a(line_a),
-      .line_b(line_b),
-      .ts    (ts),
-      .msg   (msg),
-      .hostq (hostq)
-  );
-
-  int errors = 0;
-
-  function automatic void fail(string text);
-    $display("ERROR @%0d: %s", cycle, text);
-    errors++;
-  endfunction
 
   // templates: type 1 fills a 16-byte message, type 2 needs 6 bytes, type 3 has no field
-  typedef struct {
-    bit       en;
-    bit       little;
-    bit       sgn;
-    bit [1:0] width;
-    bit [2:0] slot;
-    bit [7:0] offset;
-  } desc_t;
-
   desc_t desc[32][8];
   bit type_en[32];
-
-  function automatic int width_bytes(bit [1:0] code);
-    return 1 << code;
-  endfunction
 
   function automatic void set_templates();
     for (int t = 0; t < 32; t++) begin
@@ -301,68 +248,14 @@ module tb_feed_walk;
     end
   end
 
-  always @(posedge clk) begin
-    if (cycle > MAX_CYCLES) begin
-      $display("watchdog expired after %0d cycles", cycle);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
-
   // host access
-  task automatic csr_write(logic [15:0] addr, logic [31:0] data);
-    @(negedge clk);
-    csr.req.valid = 1;
-    csr.req.write = 1;
-    csr.req.addr  = addr;
-    csr.req.wdata = data;
-    @(negedge clk);
-    csr.req = '0;
-  endtask
-
-  task automatic csr_read(logic [15:0] addr, output logic [31:0] data);
-    @(negedge clk);
-    csr.req.valid = 1;
-    csr.req.write = 0;
-    csr.req.addr  = addr;
-    @(negedge clk);
-    csr.req = '0;
-    @(negedge clk);
-    data = csr.rdata[CSR_INDEX];
-  endtask
-
-  task automatic tbl_write(dzh_table_e id, int index, logic [255:0] wdata);
-    int waited;
-    @(negedge clk);
-    tbl.req.valid = 1;
-    tbl.req.write = 1;
-    tbl.req.table_id = id;
-    tbl.req.index = TBL_IDX_W'(index);
-    tbl.req.wdata = wdata;
-    @(negedge clk);
-    tbl.req = '0;
-    waited  = 0;
-    while (!tbl.rsp[TBL_INDEX].ack && waited < 20) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (waited >= 20) fail("table write not acknowledged");
-  endtask
-
   task automatic load_templates();
-    logic [31:0] status;
+    logic [ 31:0] status;
+    logic [255:0] rdata;
     for (int t = 0; t < 32; t++) begin
-      tbl_write(TBL_MSG_TYPE, VENUE * 32 + t, 256'(type_en[t]));
+      tbl_access(1, TBL_MSG_TYPE, VENUE * 32 + t, 256'(type_en[t]), rdata);
       for (int d = 0; d < 8; d++) begin
-        logic [255:0] w;
-        w = '0;
-        w[0] = desc[t][d].en;
-        w[1] = desc[t][d].little;
-        w[2] = desc[t][d].sgn;
-        w[5:4] = desc[t][d].width;
-        w[10:8] = desc[t][d].slot;
-        w[23:16] = desc[t][d].offset;
-        tbl_write(TBL_FIELD_DESC, VENUE * 256 + t * 8 + d, w);
+        tbl_access(1, TBL_FIELD_DESC, VENUE * 256 + t * 8 + d, desc_word(desc[t][d]), rdata);
       end
     end
     csr_write(venue_addr(8'(VENUE), FEED_COMMIT), 32'h1);
@@ -385,23 +278,14 @@ module tb_feed_walk;
     logic [31:0] value;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("packets=%d", packets)) packets = 100;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
 
-    csr.req = '0;
-    tbl.req = '0;
-    ts.now = '0;
-    ts.rx_ts = '0;
-    ts.tx_ts = '0;
+    bench_quiet();
     line_a.payload = '0;
     line_a.verdict = '0;
-    line_a.frame_end = '0;
-    line_a.tcp = '0;
-    line_a.slow = '0;
     line_a.link = '{block_lock: 1, link_up: 1, default: 0};
     line_b.payload = '0;
     line_b.verdict = '0;
-    line_b.frame_end = '0;
-    line_b.tcp = '0;
-    line_b.slow = '0;
     line_b.link = '{block_lock: 1, link_up: 1, default: 0};
     msg.stall = 1'b0;
 

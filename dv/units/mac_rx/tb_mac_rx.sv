@@ -266,21 +266,7 @@ module tb_mac_rx;
     end
   end
 
-  task automatic csr_write(input logic [15:0] addr, input logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
-    @(posedge clk);
-    csr.req <= '0;
-  endtask
-
-  task automatic csr_read(input logic [15:0] addr, output logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
-    @(posedge clk);
-    csr.req <= '0;
-    @(posedge clk);
-    if (csr.rdata[CSR_T_MAC_RX+PORT] !== '0) fail("read data one cycle early");
-    @(posedge clk);
-    data = csr.rdata[CSR_T_MAC_RX+PORT];
-  endtask
+  `include "dzh_csr_tasks.svh"
 
   task automatic run_mix(input int count, input int max_lanes);
     for (int i = 0; i < count; i++) begin
@@ -317,20 +303,20 @@ module tb_mac_rx;
     run_mix(300, 10);
     run_resets(20);
     max_len = 1518;
-    csr_read(port_addr(8'(PORT), MAC_RX_MAX_LEN), value);
+    csr_read(CSR_T_MAC_RX + PORT, port_addr(8'(PORT), MAC_RX_MAX_LEN), value);
     if (value != 32'd1518) fail("MAX_LEN not back to 1518 after reset");
     csr_write(port_addr(8'(PORT), MAC_RX_MAX_LEN), 32'd1200);
     max_len = 1200;
     run_mix(500, 10);
     repeat (4) @(posedge clk);
-    csr_read(port_addr(8'(PORT), MAC_RX_MAX_LEN), value);
+    csr_read(CSR_T_MAC_RX + PORT, port_addr(8'(PORT), MAC_RX_MAX_LEN), value);
     if (value != 32'd1200) fail("MAX_LEN does not read back");
     for (int r = 0; r < 7; r++) begin
-      csr_read(port_addr(8'(PORT), MAC_RX_GOOD + 16'(4 * r)), value);
+      csr_read(CSR_T_MAC_RX + PORT, port_addr(8'(PORT), MAC_RX_GOOD + 16'(4 * r)), value);
       if (value != 32'(reason_count[r]))
         fail($sformatf("counter %0d is %0d, expected %0d", r, value, reason_count[r]));
     end
-    csr_read(port_addr(8'(PORT - 1), MAC_RX_GOOD), value);
+    csr_read(CSR_T_MAC_RX + PORT, port_addr(8'(PORT - 1), MAC_RX_GOOD), value);
     if (value != 0) fail("answered another port's address");
     for (int r = 0; r < 7; r++)
     if (reason_count[r] < 10) fail($sformatf("reason %0d seen %0d times", r, reason_count[r]));

@@ -11,4 +11,5 @@ rtl/parse/dzh_parse_filter.sv
 rtl/parse/dzh_parse.sv
 rtl/parse/dzh_parse_chk.sv
 dv/units/parse/bind_parse.sv
++incdir+dv/lib
 dv/units/parse/tb_parse.sv

@@ -464,21 +464,7 @@ module tb_parse;
     count_order_host++;
   endfunction
 
-  // host buses
-  task automatic csr_write(input logic [15:0] addr, input logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
-    @(posedge clk);
-    csr.req <= '0;
-  endtask
-
-  task automatic csr_read(input int target, input logic [15:0] addr, output logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
-    @(posedge clk);
-    csr.req <= '0;
-    @(posedge clk);
-    @(posedge clk);
-    data = csr.rdata[target];
-  endtask
+  `include "dzh_csr_tasks.svh"
 
   task automatic tbl_access(input bit write, input int index, input logic [255:0] data,
                             output logic [255:0] rdata);

@@ -12,4 +12,5 @@ rtl/pcs_tx/dzh_pcs_tx_chk.sv
 rtl/pcs_tx/dzh_pcs_tx_gbx_chk.sv
 dv/lib/dzh_crc_model_pkg.sv
 dv/units/pcs_tx/bind_pcs_tx.sv
++incdir+dv/lib
 dv/units/pcs_tx/tb_pcs_tx.sv

@@ -607,22 +607,7 @@ module tb_pcs_tx;
     for (int p = 0; p < PORTS; p++) monitor(p);
   end
 
-  // host register access, read data exactly CSR_READ_LAT cycles after the request
-  task automatic csr_write(input logic [15:0] addr, input logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
-    @(posedge clk);
-    csr.req <= '0;
-  endtask
-
-  task automatic csr_read(input int p, input logic [15:0] addr, output logic [31:0] data);
-    csr.req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
-    @(posedge clk);
-    csr.req <= '0;
-    @(posedge clk);
-    if (csr.rdata[CSR_T_PCS_TX+p] !== '0) fail("read data one cycle early");
-    @(posedge clk);
-    data = csr.rdata[CSR_T_PCS_TX+p];
-  endtask
+  `include "dzh_csr_tasks.svh"
 
   task automatic set_rate(input int p, input bit rate);
     ports[p].rate_next = HAS_25G && rate;
@@ -741,7 +726,7 @@ module tb_pcs_tx;
     logic [31:0] count_after;
     frame_c f;
     int seen = ports[p].underrun_blocks;
-    csr_read(p, port_addr(8'(p), PCS_TX_UNDERRUNS), count_before);
+    csr_read(CSR_T_PCS_TX + p, port_addr(8'(p), PCS_TX_UNDERRUNS), count_before);
     $assertoff;
     for (int i = 0; i < 3; i++) begin
       f = make_frame(150 + 16 * i);
@@ -750,7 +735,7 @@ module tb_pcs_tx;
       drain(p);
     end
     $asserton;
-    csr_read(p, port_addr(8'(p), PCS_TX_UNDERRUNS), count_after);
+    csr_read(CSR_T_PCS_TX + p, port_addr(8'(p), PCS_TX_UNDERRUNS), count_after);
     if (ports[p].underrun_blocks - seen < 3) fail("too few underrun error blocks decoded");
     if (count_after - count_before != 32'(ports[p].underrun_blocks - seen)) begin
       fail($sformatf("UNDERRUNS rose by %0d, receiver saw %0d error blocks", count_after - count_before,
@@ -761,31 +746,31 @@ module tb_pcs_tx;
   task automatic run_registers(input int underruns);
     logic [31:0] value;
     for (int p = 0; p < PORTS; p++) begin
-      csr_read(p, port_addr(8'(p), PCS_TX_FRAMES), value);
+      csr_read(CSR_T_PCS_TX + p, port_addr(8'(p), PCS_TX_FRAMES), value);
       if (value != 32'(ports[p].frames_started))
         fail($sformatf("port %0d FRAMES %0d, expected %0d", p, value, ports[p].frames_started));
-      csr_read(p, port_addr(8'(p), PCS_TX_ABORTS), value);
+      csr_read(CSR_T_PCS_TX + p, port_addr(8'(p), PCS_TX_ABORTS), value);
       if (value != 32'(ports[p].frames_aborted))
         fail($sformatf("port %0d ABORTS %0d, expected %0d", p, value, ports[p].frames_aborted));
     end
-    csr_read(0, port_addr(8'(0), PCS_TX_UNDERRUNS), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(0), PCS_TX_UNDERRUNS), value);
     if (value != 0) fail("underruns counted on port 0");
-    csr_read(1, port_addr(8'(1), PCS_TX_UNDERRUNS), value);
+    csr_read(CSR_T_PCS_TX + 1, port_addr(8'(1), PCS_TX_UNDERRUNS), value);
     if (value != 32'(underruns)) fail("UNDERRUNS of port 1");
     set_rate(0, 1);
     idle(0, 10);
-    csr_read(0, port_addr(8'(0), PCS_TX_STATUS), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(0), PCS_TX_STATUS), value);
     if (value != 32'h1) fail("STATUS.RATE does not follow the RX PCS CTRL write");
-    csr_read(0, port_addr(8'(0), PCS_RX_CTRL), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(0), PCS_RX_CTRL), value);
     if (value != 0) fail("answered the RX PCS address");
     set_rate(1, 0);
-    csr_read(0, port_addr(8'(0), PCS_TX_STATUS), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(0), PCS_TX_STATUS), value);
     if (value != 32'h1) fail("took the rate of another port");
-    csr_read(0, port_addr(8'(1), PCS_TX_STATUS), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(1), PCS_TX_STATUS), value);
     if (value != 0) fail("answered another port's address");
     set_rate(0, 0);
     idle(0, 10);
-    csr_read(0, port_addr(8'(0), PCS_TX_STATUS), value);
+    csr_read(CSR_T_PCS_TX, port_addr(8'(0), PCS_TX_STATUS), value);
     if (value != 32'h0) fail("STATUS.RATE does not clear");
   endtask
 

@@ -264,6 +264,21 @@ package dzh_ref_pkg;
     return ~sum;
   endfunction
 
+  // First cycle from which an abortable order may start, given its arrival cycle, the trigger
+  // frame's end_ofs, the trigger bytes received in the cycle before arrival, the port rates and
+  // the template length.
+  function automatic longint release_cycle(longint arrival, int end_ofs, int received,
+                                           bit trig_fast, bit order_fast, int length);
+    int blocks = (((length > 60) ? length : 60) + 11) / 8;
+    int load_delay = 66 * blocks / (order_fast ? 80 : 32);
+    int frame_end = ((end_ofs > 60) ? end_ofs : 60) + 4;
+    int remaining = (frame_end > received) ? frame_end - received : 0;
+    int byte_time = trig_fast ? 66 : 165;
+    int margin = trig_fast ? 8 : 10;
+    int wait_cycles = (byte_time * remaining + 640 * margin + 639) / 640 - load_delay;
+    return arrival + ((wait_cycles > 2) ? wait_cycles : 2);
+  endfunction
+
   class ref_model;
     // feed and book tables, per venue
     msg_type_t types[NUM_VENUES][NUM_TYPES];

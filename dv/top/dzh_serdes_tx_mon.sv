@@ -8,22 +8,51 @@ module dzh_serdes_tx_mon
     input logic [SERDES_W-1:0] word
 );
 
-  logic    [255:0] buffer;
-  int              buffer_bits;
-  longint          consumed;
-  longint          word_first    [$];
-  longint          word_edge     [$];
-  logic    [ 57:0] descrambler;
+  // block types and receive states of the clause 49 receive process
+  typedef enum int {
+    BLK_C,
+    BLK_S,
+    BLK_D,
+    BLK_T,
+    BLK_E
+  } block_kind_e;
+
+  typedef enum int {
+    RX_INIT,
+    RX_C,
+    RX_D,
+    RX_T,
+    RX_E
+  } rx_state_e;
+
+  logic        [255:0] buffer;
+  int                  buffer_bits;
+  longint              consumed;
+  longint              word_first    [$];
+  longint              word_edge     [$];
+  logic        [ 57:0] descrambler;
 
   // block lock
-  bit              locked;
-  int              good_headers;
-  int              window_blocks;
-  int              bad_headers;
+  bit                  locked;
+  int                  good_headers;
+  int                  window_blocks;
+  int                  bad_headers;
+
+  // one block is held back, because a terminate block is judged by the block after it
+  bit                  held;
+  logic        [  1:0] held_sync;
+  logic        [ 63:0] held_payload;
+  longint              held_edge;
+  rx_state_e           state;
 
   // frame assembly
-  tb_frame         frame;
-  int              preamble;
+  tb_frame             frame;
+  int                  preamble;
+  int                  block_count;
+  longint              data_edge;
+  int                  idles;
+  tb_frame             shadow;
+  int                  shadow_preamble;
 
   initial begin
     buffer = '0;
@@ -31,7 +60,11 @@ module dzh_serdes_tx_mon
     consumed = 0;
     locked = 0;
     good_headers = 0;
+    held = 0;
+    state = RX_INIT;
     frame = null;
+    shadow = null;
+    idles = 0;
     tx_locked[PORT] = 0;
   end
 
@@ -43,87 +76,202 @@ module dzh_serdes_tx_mon
     return word_edge[0];
   endfunction
 
+  function automatic bit control_chars_ok(logic [63:0] payload, int first);
+    for (int j = first; j < 8; j++) begin
+      logic [6:0] code = payload[8+7*j+:7];
+      if (!(code inside {7'h00, 7'h06, 7'h2d, 7'h33, 7'h4b, 7'h55, 7'h66, 7'h78})) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int term_count(byte unsigned kind);
+    case (kind)
+      8'h87:   return 0;
+      8'h99:   return 1;
+      8'haa:   return 2;
+      8'hb4:   return 3;
+      8'hcc:   return 4;
+      8'hd2:   return 5;
+      8'he1:   return 6;
+      8'hff:   return 7;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic block_kind_e classify(logic [1:0] sync, logic [63:0] payload);
+    byte unsigned kind = payload[7:0];
+    if (sync == SYNC_DATA) return BLK_D;
+    if (sync != SYNC_CTRL) return BLK_E;
+    if (kind == 8'h1e) return control_chars_ok(payload, 0) ? BLK_C : BLK_E;
+    if (kind inside {8'h2d, 8'h4b, 8'h55}) return BLK_C;
+    if (kind inside {8'h78, 8'h33, 8'h66}) return BLK_S;
+    if (term_count(kind) >= 0) return BLK_T;
+    return BLK_E;
+  endfunction
+
   function automatic void close_frame(bit aborted);
     int fd;
     frame.aborted = frame.aborted || aborted || frame.bad_preamble;
+    frame.blocks  = block_count;
     fd = frame.aborted ? pcap_aborted[PORT] : pcap_good[PORT];
     pcap_write(fd, frame.data, longint'(real'(frame.start_edge) * CORE_PERIOD / 1000.0));
     tx_frames[PORT].push_back(frame);
     tx_peer[PORT].push_back(frame);
+    tx_all[PORT].push_back(frame);
+    tx_open[PORT] = 0;
     frame = null;
+    idles = 0;
   endfunction
 
-  function automatic void decode(logic [1:0] sync, logic [63:0] payload, longint edge_number);
-    byte unsigned kind = payload[7:0];
-    int count;
+  function automatic void close_shadow();
+    tx_lost[PORT].push_back(shadow);
+    shadow = null;
+  endfunction
 
-    if (sync == SYNC_DATA) begin
-      if (frame == null) begin
-        tx_bad_blocks[PORT]++;
-        return;
+  function automatic void take_preamble(tb_frame target, ref int count, input logic [63:0] payload,
+                                        input int first, input int last);
+    for (int j = first; j < last; j++) begin
+      if (payload[8*j+:8] != ((count == 6) ? 8'hd5 : 8'h55)) target.bad_preamble = 1;
+      count++;
+    end
+  endfunction
+
+  function automatic void take_data(tb_frame target, ref int count, input logic [63:0] payload,
+                                    input int lanes);
+    for (int j = 0; j < lanes; j++) begin
+      if (count < 7) begin
+        if (payload[8*j+:8] != ((count == 6) ? 8'hd5 : 8'h55)) target.bad_preamble = 1;
+        count++;
+      end else begin
+        target.data.push_back(payload[8*j+:8]);
       end
-      for (int j = 0; j < 8; j++) begin
-        if (preamble < 7) begin
-          if (payload[8*j+:8] != ((preamble == 6) ? 8'hd5 : 8'h55)) frame.bad_preamble = 1;
-          preamble++;
-        end else begin
-          frame.data.push_back(payload[8*j+:8]);
-        end
-      end
-      return;
+    end
+  endfunction
+
+  function automatic void open_frame(logic [63:0] payload, longint edge_number);
+    byte unsigned kind = payload[7:0];
+    frame = new();
+    frame.port = PORT;
+    frame.start_edge = edge_number;
+    frame.idles_before = idles;
+    preamble = 0;
+    block_count = 1;
+    if (kind == 8'h78) take_preamble(frame, preamble, payload, 1, 8);
+    else take_preamble(frame, preamble, payload, 5, 8);
+    tx_open[PORT] = 1;
+    tx_starts[PORT]++;
+  endfunction
+
+  // A start block refused by the receive process loses its frame. Its bytes are still
+  // collected, so the check at the end can tell which frame it was.
+  function automatic void lose_start(logic [63:0] payload, longint edge_number);
+    tx_c49_lost[PORT]++;
+    if (shadow != null) close_shadow();
+    shadow = new();
+    shadow.port = PORT;
+    shadow.start_edge = edge_number;
+    shadow.lost = 1;
+    shadow_preamble = 0;
+    take_preamble(shadow, shadow_preamble, payload, (payload[7:0] == 8'h78) ? 1 : 5, 8);
+  endfunction
+
+  function automatic void error_in_frame(longint edge_number);
+    if (frame == null) return;
+    if (!frame.aborted) begin
+      frame.error_block = block_count - 1;
+      frame.end_edge = edge_number;
+    end
+    frame.aborted = 1;
+  endfunction
+
+  // one block through the receive state machine, with the kind of the block after it
+  function automatic void receive(logic [1:0] sync, logic [63:0] payload, longint edge_number,
+                                  block_kind_e next);
+    block_kind_e kind = classify(sync, payload);
+    bit term_ok = next == BLK_S || next == BLK_C;
+    int count = term_count(payload[7:0]);
+
+    if (frame != null) block_count++;
+    if (kind == BLK_C && payload[7:0] == 8'h55 && payload[31:8] == 24'h020000)
+      tx_remote_fault[PORT]++;
+    if (shadow != null) begin
+      if (kind == BLK_D) take_data(shadow, shadow_preamble, payload, 8);
+      else if (kind == BLK_T) begin
+        for (int j = 0; j < count; j++) shadow.data.push_back(payload[8*(j+1)+:8]);
+        close_shadow();
+      end else if (kind != BLK_S) close_shadow();
     end
 
-    case (kind)
-      8'h78, 8'h33: begin
-        if (frame != null) close_frame(1);
-        frame = new();
-        frame.port = PORT;
-        frame.start_edge = edge_number;
-        preamble = 0;
-        for (int j = (kind == 8'h78) ? 1 : 5; j < 8; j++) begin
-          if (payload[8*j+:8] != ((preamble == 6) ? 8'hd5 : 8'h55)) frame.bad_preamble = 1;
-          preamble++;
-        end
-      end
-      8'h87, 8'h99, 8'haa, 8'hb4, 8'hcc, 8'hd2, 8'he1, 8'hff: begin
+    case (state)
+      RX_INIT, RX_C, RX_T: begin
         case (kind)
-          8'h87:   count = 0;
-          8'h99:   count = 1;
-          8'haa:   count = 2;
-          8'hb4:   count = 3;
-          8'hcc:   count = 4;
-          8'hd2:   count = 5;
-          8'he1:   count = 6;
-          default: count = 7;
+          BLK_C: begin
+            state = RX_C;
+            idles++;
+          end
+          BLK_S: begin
+            state = RX_D;
+            open_frame(payload, edge_number);
+          end
+          default: begin
+            state = RX_E;
+            tx_bad_blocks[PORT]++;
+          end
         endcase
-        if (frame == null) begin
-          tx_bad_blocks[PORT]++;
-          return;
-        end
-        if (preamble < 7) frame.bad_preamble = 1;
-        for (int j = 0; j < count; j++) frame.data.push_back(payload[8*(j+1)+:8]);
-        close_frame(0);
       end
-      8'h1e: begin
-        // an error block inside a frame marks it aborted, and the frame then
-        // ends at its terminate or at the next idle
-        if (payload[63:8] == '0) begin
-          if (frame != null) close_frame(1);
-        end else if (frame != null) begin
-          frame.aborted = 1;
-        end else begin
-          tx_bad_blocks[PORT]++;
-        end
+      RX_D, RX_E: begin
+        case (kind)
+          BLK_D: begin
+            state = RX_D;
+            if (frame != null) begin
+              take_data(frame, preamble, payload, 8);
+              data_edge = edge_number;
+            end else tx_bad_blocks[PORT]++;
+          end
+          BLK_T: begin
+            if (term_ok) begin
+              state = RX_T;
+              if (frame != null) begin
+                if (preamble < 7) frame.bad_preamble = 1;
+                for (int j = 0; j < count; j++) frame.data.push_back(payload[8*(j+1)+:8]);
+                frame.term_bytes = count;
+                if (!frame.aborted) frame.end_edge = (count == 0) ? data_edge : edge_number;
+                close_frame(0);
+              end else tx_bad_blocks[PORT]++;
+            end else begin
+              state = RX_E;
+              error_in_frame(edge_number);
+            end
+          end
+          BLK_C: begin
+            if (state == RX_D) error_in_frame(edge_number);
+            state = RX_C;
+            if (frame != null) close_frame(1);
+            idles++;
+          end
+          BLK_S: begin
+            error_in_frame(edge_number);
+            state = RX_E;
+            lose_start(payload, edge_number);
+          end
+          default: begin
+            state = RX_E;
+            error_in_frame(edge_number);
+          end
+        endcase
       end
-      8'h4b, 8'h55, 8'h2d, 8'h66: begin
-        if (frame != null) close_frame(1);
-        if (kind != 8'h2d && payload[31:8] == 24'h020000) tx_remote_fault[PORT]++;
-      end
-      default: begin
-        tx_bad_blocks[PORT]++;
-        if (frame != null) frame.aborted = 1;
-      end
+      default: state = RX_INIT;
     endcase
+  endfunction
+
+  function automatic void lock_lost();
+    locked = 0;
+    good_headers = 0;
+    tx_locked[PORT] = 0;
+    held = 0;
+    state = RX_INIT;
+    if (frame != null) close_frame(1);
+    if (shadow != null) close_shadow();
   endfunction
 
   always @(posedge core_clk) begin
@@ -175,18 +323,18 @@ module dzh_serdes_tx_mon
       window_blocks++;
       if (!valid) bad_headers++;
       if (bad_headers >= 16) begin
-        locked = 0;
-        good_headers = 0;
-        tx_locked[PORT] = 0;
-        if (frame != null) close_frame(1);
+        lock_lost();
         continue;
       end
       if (window_blocks == 64) begin
         window_blocks = 0;
         bad_headers   = 0;
       end
-      if (valid) decode(sync, plain, edge_number);
-      else if (frame != null) frame.aborted = 1;
+      if (held) receive(held_sync, held_payload, held_edge, classify(sync, plain));
+      held = 1;
+      held_sync = sync;
+      held_payload = plain;
+      held_edge = edge_number;
     end
   end
 

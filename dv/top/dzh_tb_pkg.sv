@@ -37,6 +37,11 @@ package dzh_tb_pkg;
     int      flip_first        = -1;
     int      flip_last         = -1;
     bit      corrupt;
+    longint  end_edge          = -1;
+    int      blocks;
+    int      error_block       = -1;
+    int      term_bytes        = -1;
+    int      idles_before;
   endclass
 
   // core edge counter, advanced with a nonblocking assignment so that every
@@ -80,6 +85,11 @@ package dzh_tb_pkg;
 
   tb_frame tx_frames[NUM_PORTS][$];
   tb_frame tx_peer[NUM_PORTS][$];
+  tb_frame tx_all[NUM_PORTS][$];
+  tb_frame tx_lost[NUM_PORTS][$];
+  longint tx_c49_lost[NUM_PORTS];
+  longint tx_starts[NUM_PORTS];
+  bit tx_open[NUM_PORTS];
   bit tx_locked[NUM_PORTS];
   longint tx_remote_fault[NUM_PORTS];
   longint tx_bad_blocks[NUM_PORTS];

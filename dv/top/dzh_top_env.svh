@@ -309,8 +309,9 @@ function automatic bit score_aborted(tb_frame frame, int s);
     tb_error($sformatf("port %0d: aborted frame of no session: %s", frame.port, hex(frame.data)));
     return 1;
   end
-  while (model.orders[s].size() > 0 && model.orders[s][0].mode == MODE_ABORTABLE &&
-           !model.orders[s][0].trig_good)
+  // an abortable order of a failed trigger is either dropped unseen or aborted on the wire
+  while (model.orders[s].size() > 1 && model.orders[s][0].mode == MODE_ABORTABLE &&
+           !model.orders[s][0].trig_good && !aborted_prefix(frame, model.orders[s][0], s))
   void'(model.orders[s].pop_front());
   if (model.orders[s].size() == 0 || model.orders[s][0].trig_good) begin
     tb_error($sformatf("session %0d: aborted frame, no order with a failed trigger is due: %s", s,
@@ -335,6 +336,68 @@ function automatic bit score_aborted(tb_frame frame, int s);
   port_aborted[frame.port]++;
   port_orders_sent[frame.port]++;
   return 1;
+endfunction
+
+function automatic bit aborted_prefix(tb_frame frame, ref_order order, int s);
+  bytes_t expected = model.order_frame(order, model.snd_nxt[s], model.ipid[s]);
+  int compare = frame.data.size() - 12;
+  if (compare > expected.size()) compare = expected.size();
+  for (int i = 0; i < compare; i++) if (frame.data[i] != expected[i]) return 0;
+  return 1;
+endfunction
+
+// Run by every test: orders of failed triggers on the wire and in the log, frames lost to a
+// start block after an error block, and aborts for want of a verdict.
+task automatic check_abort_rules();
+  int status[int];
+  logic [31:0] pending;
+  foreach (u_log.records[r])
+  if (u_log.records[r].size() == 16 && u_log.records[r][0] == 8'h02)
+    status[int'(get_le(u_log.records[r], 4, 4))] = int'(u_log.records[r][2][1:0]);
+  for (int p = NUM_FEED_PORTS; p < NUM_PORTS; p++) begin
+    foreach (tx_all[p][i]) begin
+      ref_order order = frame_order(tx_all[p][i]);
+      if (tx_all[p][i].aborted || order == null || order.trig_good) continue;
+      if (order.mode == MODE_ABORTABLE)
+        tb_error($sformatf(
+                 "invariant: abortable order %0d left port %0d with a valid FCS although its trigger (port %0d frame %0d) failed",
+                 order.order_id, p, order.trig_port, order.trig_frame));
+      else if (!status.exists(order.order_id) || status[order.order_id] != TXS_UNCONFIRMED)
+        tb_error($sformatf(
+                 "invariant: immediate order %0d left whole before its failed verdict, its status is %0d, expected TXS_UNCONFIRMED",
+                 order.order_id, status.exists(order.order_id) ? status[order.order_id] : -1));
+    end
+    foreach (tx_lost[p][i]) begin
+      ref_order order = frame_order(tx_lost[p][i]);
+      if (!fcs_ok(tx_lost[p][i].data)) continue;
+      if (order != null && status.exists(order.order_id) && status[order.order_id] != TXS_ABORTED)
+        tb_error($sformatf("port %0d: order %0d, logged with status %0d, was lost behind an error block",
+                           p, order.order_id, status[order.order_id]));
+      else
+        tb_error($sformatf("port %0d: a frame with a valid FCS was lost behind an error block: %s",
+                           p, hex(tx_lost[p][i].data)));
+    end
+    if (tx_c49_lost[p] > 0)
+      $display("port %0d: %0d start blocks refused by the receive process", p, tx_c49_lost[p]);
+    reg_read(port_addr(8'(p), ORD_PORT_PENDING_ABORTS), pending);
+    if (pending != 0)
+      tb_error($sformatf("port %0d: PENDING_ABORTS reads %0d, expected 0", p, pending));
+  end
+endtask
+
+// the order a frame carries, found by session, length and token
+function automatic ref_order frame_order(tb_frame frame);
+  int s = find_session(frame.data, frame.port);
+  int token, id, length;
+  if (s < 0 || !model.templates[s].field[TF_TOKEN][7]) return null;
+  token = model.templates[s].field[TF_TOKEN][6:0];
+  length = model.templates[s].frame.size();
+  if (length < 60) length = 60;
+  if (frame.data.size() < token + 4 || (!frame.aborted && frame.data.size() != length + 4))
+    return null;
+  id = int'(get_be(frame.data, token, 4));
+  if (id < 0 || id >= model.all_orders.size() || model.all_orders[id].session != s) return null;
+  return model.all_orders[id];
 endfunction
 
 function automatic int host_tcp_ofs_len(bytes_t f);
@@ -632,6 +695,7 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
   end
   check_risk_replay();
   check_decision_order();
+  check_abort_rules();
   if (u_axil.timeouts > 0)
     tb_error($sformatf("%0d AXI4-Lite handshakes timed out", u_axil.timeouts));
 

@@ -257,6 +257,7 @@ module dzh_top_tb;
   `include "dzh_top_prog.svh"
   `include "dzh_top_env.svh"
   `include "dzh_top_tests_large.svh"
+  `include "dzh_top_tests_abort.svh"
   `include "dzh_top_tests.svh"
 
 endmodule

@@ -1,0 +1,530 @@
+`ifndef DZH_BUILD_SMALL
+// the trade rules read key, price and qty, so the last byte read is qty's last
+localparam int TRADE_LAST = 14;
+localparam int BODY_START = 54;
+
+// a session like setup_session's, with its template padded to the given length
+task automatic abort_session(input int session, input int order_port, input bit mode,
+                             input int length);
+  session_t sess;
+  template_t t;
+  risk_session_t rs;
+  peer_session peer = new();
+  sess.enable = 1;
+  sess.port = order_port;
+  sess.wscale = 5;
+  sess.local_ip = 32'h0a640001 + session;
+  sess.remote_ip = 32'h0a6400fe;
+  sess.local_port = 16'(session_port_base + session);
+  sess.remote_port = 16'd9000;
+  sess.iss = $urandom;
+  sess.ipid = 16'($urandom);
+  sess.peer_wnd = default_peer_wnd;
+  prog_session(session, sess);
+  t = make_template(session, sess);
+  while (t.frame.size() < length) t.frame.push_back(8'(8'h61 + t.frame.size() % 26));
+  put_be(t.frame, 16, 2, 64'(length - 14));
+  prog_template(session, t);
+  commit_template(session);
+  set_ack(session, $urandom, 16'(default_peer_wnd >> 5));
+
+  rs = '{default: 0};
+  rs.enable = 1;
+  rs.mode = mode;
+  rs.port = order_port;
+  rs.order_bytes = model.payload_length(t);
+  rs.depth = 65535;
+  rs.tokens = 65535;
+  prog_risk_session(session, rs);
+
+  peer.port = NUM_FEED_PORTS + order_port;
+  peer.local_ip = sess.local_ip;
+  peer.remote_ip = sess.remote_ip;
+  peer.local_port = sess.local_port;
+  peer.remote_port = sess.remote_port;
+  peer.wscale = 5;
+  peer.next_seq = sess.iss;
+  peer.right_edge = sess.iss + default_peer_wnd;
+  peer.peer_seq = $urandom;
+  peer_sessions.push_back(peer);
+endtask
+
+// trades of the given keys at the given body offsets, fillers around them
+function automatic bytes_t trade_body(int size, int offsets[$], logic [31:0] keys[$],
+                                      output int count);
+  bytes_t body;
+  count = 0;
+  foreach (offsets[i]) begin
+    bytes_t trade = large_trade_message(keys[i], 32'(1000 + i), 32'(1 + i));
+    if (offsets[i] > body.size()) begin
+      bytes_t fill = large_filler_message(offsets[i] - body.size());
+      foreach (fill[b]) body.push_back(fill[b]);
+      count++;
+    end
+    foreach (trade[b]) body.push_back(trade[b]);
+    count++;
+  end
+  if (size > body.size()) begin
+    bytes_t fill = large_filler_message(size - body.size());
+    foreach (fill[b]) body.push_back(fill[b]);
+    count++;
+  end
+  return body;
+endfunction
+
+// a packet of the venue whose frame is total bytes long with its FCS
+function automatic tb_frame trade_packet(int venue, int total, int offsets[$], logic [31:0] keys[$]);
+  int count;
+  bytes_t body = trade_body(total - BODY_START - 4, offsets, keys, count);
+  return next_packet(venue, 0, count, body);
+endfunction
+
+// ports whose rate changes lose lock on both sides until the new rate is seen
+task automatic set_rates(input int ports[$], input bit fast);
+  bit changed = 0;
+  foreach (ports[i])
+  if (rate_25g[ports[i]] != fast) begin
+    set_port_rate(ports[i], fast);
+    port_impaired[ports[i]] = 1;
+    changed = 1;
+  end
+  if (!changed) return;
+  repeat (300) @(posedge core_clk);
+  wait_links(400);
+  foreach (ports[i]) if (ports[i] >= NUM_FEED_PORTS) wait (tx_locked[ports[i]]);
+  repeat (100) @(posedge core_clk);
+endtask
+
+function automatic longint mark_edge_of(tb_frame frame, int offset);
+  return edge_after(frame.byte_time[BODY_START+offset+TRADE_LAST]);
+endfunction
+
+// trigger bytes whose block has been completed by the RX word of edge e
+function automatic int bytes_by(tb_frame frame, longint e);
+  realtime limit = edge_times[16'(e)];
+  int count = 0;
+  while (count < frame.byte_time.size() && frame.byte_time[count] < limit) count++;
+  return (count == frame.data.size()) ? count : count / 8 * 8;
+endfunction
+
+function automatic ref_order last_order_of(int session);
+  for (int i = model.all_orders.size() - 1; i >= 0; i--)
+    if (model.all_orders[i].session == session) return model.all_orders[i];
+  return null;
+endfunction
+
+function automatic int last_block(int length);
+  return (((length > 60) ? length : 60) + 11) / 8;
+endfunction
+
+// Release delay against the order port formula. Session 0 is immediate on order port 0 and
+// session 1 abortable with an 84-byte template on order port 1. Each trigger frame carries a
+// trade for session 0 right before one for session 1, so the immediate order's start gives the
+// arrival cycle of the abortable one within the TX gearbox wait.
+task automatic test_abort_release();
+  int sizes[2] = '{122, 1500};
+  int cases = 0;
+  int aborted = 0;
+  start_up();
+  setup_large(8);
+  abort_session(0, 0, MODE_IMMEDIATE, 78);
+  abort_session(1, 1, MODE_ABORTABLE, 84);
+  trade_rule(0, 0, 0, SIDE_BUY, 100);
+  trade_rule(0, 1, 1, SIDE_BUY, 100);
+
+  for (int pairing = 0; pairing < 4; pairing++) begin
+    bit trig_fast = pairing[1];
+    bit order_fast = pairing[0];
+    int wait_low = 3;
+    int wait_high = order_fast ? 3 : 5;
+    longint offset_low = 1000, offset_high = -1000;
+    set_rates('{0}, trig_fast);
+    set_rates('{NUM_FEED_PORTS, NUM_FEED_PORTS + 1}, order_fast);
+    foreach (sizes[z])
+    for (int position = 0; position < 3; position++)
+    for (int bad = 0; bad < 2; bad++) begin
+      int body = sizes[z] - BODY_START - 4;
+      int first = (position == 0) ? 0 : (position == 1) ? body / 2 - 16 : body - 32;
+      tb_frame frame = trade_packet(0, sizes[z], '{first, first + 16},
+                                    '{instr_keys[0], instr_keys[1]});
+      ref_order immediate, abortable;
+      longint arrival_low, arrival_high, start_low, start_high, w_low, w_high, middle;
+      longint delta;
+      int end_ofs = 14 + int'(get_be(frame.data, 16, 2));
+      if (bad) frame = bad_fcs(frame);
+      send_frame(0, frame);
+      wait_frame_done(frame);
+      wait_settled(150);
+      immediate = last_order_of(0);
+      abortable = last_order_of(1);
+      if (immediate == null || abortable == null || immediate.trigger != frame ||
+          abortable.trigger != frame) begin
+        tb_error($sformatf("pairing %0d size %0d position %0d: the model has no order pair",
+                           pairing, sizes[z], position));
+        continue;
+      end
+      if (bad) begin
+        // At a 10G order port the release comes well ahead of the verdict, so the order must
+        // be aborted on the wire. At 25G the two fall within a few cycles and either is right.
+        if (!order_fast && sizes[z] == 1500 && position < 2 &&
+            !aborted_orders.exists(abortable.order_id))
+          tb_error($sformatf(
+                   "pairing %0d position %0d: abortable order %0d of a failed 1,500-byte trigger was not aborted on the wire",
+                   pairing, position, abortable.order_id));
+        aborted += aborted_orders.exists(abortable.order_id);
+        continue;
+      end
+      if (!sent_edge.exists(immediate.order_id) || !sent_edge.exists(abortable.order_id)) begin
+        tb_error($sformatf("pairing %0d size %0d position %0d: orders %0d and %0d not both sent",
+                           pairing, sizes[z], position, immediate.order_id, abortable.order_id));
+        continue;
+      end
+
+      // arrival from the immediate order, rx_bytes at least 5 cycles behind the word
+      delta = mark_edge_of(frame, first + 16) - mark_edge_of(frame, first);
+      arrival_low = sent_edge[immediate.order_id] - wait_high + delta;
+      arrival_high = sent_edge[immediate.order_id] - wait_low + delta;
+      start_low = 64'h7fffffffffffffff;
+      start_high = 0;
+      for (longint a = arrival_low; a <= arrival_high; a++) begin
+        longint s = release_cycle(a, end_ofs, bytes_by(frame, a - 6), trig_fast, order_fast, 84);
+        if (s < start_low) start_low = s;
+        if (s > start_high) start_high = s;
+      end
+
+      // one cycle for the clock crossing each way, and up to two more of rx_bytes latency
+      w_low = start_low + wait_low - 1;
+      w_high = start_high + wait_high + 3;
+      middle = (start_low + start_high) / 2 + (wait_low + wait_high) / 2;
+      cases++;
+      if (sent_edge[abortable.order_id] - middle < offset_low)
+        offset_low = sent_edge[abortable.order_id] - middle;
+      if (sent_edge[abortable.order_id] - middle > offset_high)
+        offset_high = sent_edge[abortable.order_id] - middle;
+      if (verbose || sent_edge[abortable.order_id] < w_low || sent_edge[abortable.order_id] > w_high)
+        $display(
+            "release: pairing %0d size %0d position %0d: start edge %0d, formula gives %0d to %0d (arrival %0d to %0d, trigger end at edge %0d)",
+            pairing, sizes[z], position, sent_edge[abortable.order_id], w_low, w_high,
+            arrival_low, arrival_high, edge_after(frame.byte_time[frame.data.size()-1]));
+      if (sent_edge[abortable.order_id] < w_low || sent_edge[abortable.order_id] > w_high)
+        tb_error($sformatf(
+                 "pairing %0d (trigger %0s, order %0s) size %0d position %0d: abortable order %0d started at edge %0d, the release formula allows %0d to %0d",
+                 pairing, trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", sizes[z],
+                 position, abortable.order_id, sent_edge[abortable.order_id], w_low, w_high));
+    end
+    $display("RELEASE trigger %0s order %0s: start minus formula midpoint %0d to %0d cycles",
+             trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", offset_low, offset_high);
+  end
+  if (cases != 24) tb_error($sformatf("%0d release cases measured, expected 24", cases));
+  $display("%0d good cases measured, %0d abortable orders of failed triggers aborted on the wire",
+           cases, aborted);
+endtask
+
+// A failed trigger's abortable order is aborted at its last FCS block while a second order of
+// the same session waits behind it. Template lengths 84 to 87 and 80 to 83 put the last FCS
+// byte in a data block (T0 follows) and in terminate blocks T1 to T7.
+task automatic test_abort_gearbox();
+  int lengths[8] = '{84, 85, 86, 87, 80, 81, 82, 83};
+  int done = 0;
+  start_up();
+  setup_large(8);
+  for (int k = 0; k < 8; k++) abort_session(k, k % 2, MODE_ABORTABLE, lengths[k]);
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int k = 0; k < 8; k++) trade_rule(v, k, k, SIDE_BUY, 100);
+
+  for (int fast = 0; fast < 2; fast++) begin
+    set_rates('{0, 2, NUM_FEED_PORTS, NUM_FEED_PORTS + 1}, fast);
+    for (int k = 0; k < 8; k++) begin
+      int port = NUM_FEED_PORTS + k % 2;
+      int first_new = tx_all[port].size();
+      longint lost_before = tx_c49_lost[port];
+      int n = last_block(lengths[k]);
+      tb_frame failed = bad_fcs(trade_packet(0, 1500, '{0}, '{instr_keys[k]}));
+      tb_frame behind = trade_packet(1, 74, '{0}, '{instr_keys[k]});
+      ref_order first, second;
+      tb_frame cut, whole;
+
+      // the model takes both frames in decision order
+      failed.lost = 1;
+      behind.lost = 1;
+      behind.send_time = $realtime + 300ns;
+      send_frame(0, failed);
+      send_frame(2, behind);
+      wait_frame_done(behind);
+      wait_frame_done(failed);
+      model.rx_frame(failed);
+      model.rx_frame(behind);
+      first = model.all_orders[model.all_orders.size()-2];
+      second = model.all_orders[model.all_orders.size()-1];
+      wait_settled(200);
+
+      if (first.session != k || second.session != k) begin
+        tb_error($sformatf("length %0d: the model predicts orders of sessions %0d and %0d",
+                           lengths[k], first.session, second.session));
+        continue;
+      end
+      if (tx_all[port].size() != first_new + 2) begin
+        tb_error($sformatf("length %0d at %0s: %0d frames on port %0d, expected 2", lengths[k],
+                           fast ? "25G" : "10G", tx_all[port].size() - first_new, port));
+        continue;
+      end
+      cut = tx_all[port][first_new];
+      whole = tx_all[port][first_new+1];
+      if (!aborted_orders.exists(first.order_id) || !cut.aborted)
+        tb_error($sformatf("length %0d: order %0d of the failed trigger was not aborted on the wire",
+                           lengths[k], first.order_id));
+      if (cut.error_block != n || cut.data.size() != 8 * (n - 1))
+        tb_error($sformatf(
+                 "length %0d: error block at block %0d after %0d bytes, expected block %0d after %0d bytes",
+                 lengths[k], cut.error_block, cut.data.size(), n, 8 * (n - 1)));
+      if (cut.term_bytes != (((lengths[k] + 4) % 8 == 0) ? 0 : -1))
+        tb_error($sformatf("length %0d: aborted frame closed by a terminate with %0d bytes",
+                           lengths[k], cut.term_bytes));
+      if (whole.aborted || whole.idles_before < 1)
+        tb_error($sformatf(
+                 "length %0d: the frame behind the abort is %0s with %0d idle blocks before its start",
+                 lengths[k], whole.aborted ? "aborted" : "whole", whole.idles_before));
+      if (cut.data.size() >= 42 && whole.data.size() >= 42 &&
+          get_be(cut.data, 38, 4) != get_be(whole.data, 38, 4))
+        tb_error($sformatf("length %0d: the frame behind starts at sequence %0d, the aborted one had %0d",
+                           lengths[k], get_be(whole.data, 38, 4), get_be(cut.data, 38, 4)));
+      $display("ABORT %0s length %0d: error block at block %0d, closed by %0s, %0d idle blocks before the next start",
+               fast ? "25G" : "10G", lengths[k], cut.error_block,
+               (cut.term_bytes == 0) ? "a T0 block" : "an idle block", whole.idles_before);
+      if (tx_c49_lost[port] != lost_before)
+        tb_error($sformatf("length %0d: a start block followed an error block on port %0d",
+                           lengths[k], port));
+      done++;
+    end
+  end
+  if (done != 16) tb_error($sformatf("%0d of 16 abort cases ran", done));
+endtask
+
+// a TBL_RISK_SESSION write with another mode, staged ahead so that only the command is late
+task automatic stage_mode(input int session, input bit mode);
+  risk_session_t rs = model.risk_sess[session];
+  logic [255:0] entry = '0;
+  entry[0] = rs.enable;
+  entry[1] = rs.kill;
+  entry[2] = mode;
+  entry[4] = 1'(rs.port);
+  entry[27:16] = 12'(rs.order_bytes);
+  entry[47:32] = 16'(rs.depth);
+  entry[63:48] = 16'(rs.refill);
+  entry[79:64] = 16'(rs.interval);
+  entry[95:80] = 16'(rs.tokens);
+  for (int i = 0; i < 8; i++) reg_write(HOST_TBL_DATA0 + 16'(4 * i), entry[32*i+:32]);
+endtask
+
+task automatic issue_staged(input int table_id, input int index);
+  reg_write(HOST_TBL_CMD, {16'(index), 7'd0, 1'b1, 2'd0, 6'(table_id)});
+  poll(HOST_TBL_STATUS, 32'h1, 32'h0, 100, "staged table write");
+endtask
+
+// The host flips a session's mode between two triggers of one failed frame. The first order
+// keeps the mode it was accepted with.
+task automatic test_abort_mode_switch();
+  int rounds = 0;
+  start_up();
+  setup_large(8);
+  abort_session(0, 0, MODE_ABORTABLE, 78);
+  abort_session(1, 1, MODE_IMMEDIATE, 78);
+  trade_rule(0, 0, 0, SIDE_BUY, 100);
+  trade_rule(0, 1, 1, SIDE_BUY, 100);
+  for (int fast = 0; fast < 2; fast++) begin
+    set_rates('{0, NUM_FEED_PORTS, NUM_FEED_PORTS + 1}, fast);
+    for (int s = 0; s < 2; s++) begin
+      bit old_mode = model.risk_sess[s].mode;
+      tb_frame frame = bad_fcs(trade_packet(0, 1500, '{0, 1280}, '{instr_keys[s], instr_keys[s]}));
+      ref_order first, second;
+      int first_count = model.all_orders.size();
+      stage_mode(s, !old_mode);
+      send_frame(0, frame);
+      wait (rx_current[0] == frame && rx_current_pos[0] >= 400);
+      issue_staged(TBL_RISK_SESSION, s);
+      if (rx_current[0] != frame || rx_current_pos[0] > BODY_START + 1280)
+        tb_error($sformatf("session %0d: the mode changed after the second trigger", s));
+      wait_frame_done(frame);
+      if (model.all_orders.size() != first_count + 2) begin
+        tb_error($sformatf("session %0d: the model predicts %0d orders, the case needs 2", s,
+                           model.all_orders.size() - first_count));
+        continue;
+      end
+      first = model.all_orders[first_count];
+      second = model.all_orders[first_count+1];
+      second.mode = !old_mode;
+      model.risk_sess[s].mode = !old_mode;
+      wait_settled(300);
+      if (first.mode != old_mode) tb_error("the model changed the first order's mode");
+      if (old_mode == MODE_IMMEDIATE && !sent_edge.exists(first.order_id))
+        tb_error($sformatf("immediate order %0d was not sent", first.order_id));
+      if (old_mode == MODE_ABORTABLE && sent_edge.exists(first.order_id) &&
+          !aborted_orders.exists(first.order_id))
+        tb_error($sformatf("abortable order %0d left whole", first.order_id));
+      rounds++;
+    end
+  end
+  if (rounds != 4) tb_error($sformatf("%0d of 4 mode switch rounds ran", rounds));
+endtask
+
+// An abortable order of session 0 waits for its release while immediate orders of session 1
+// leave the same order port. Their latency is held to the target.
+task automatic test_abort_mixed();
+  int offsets[6] = '{0, 200, 400, 600, 800, 1000};
+  start_up();
+  setup_large(8);
+  abort_session(0, 0, MODE_ABORTABLE, 78);
+  abort_session(1, 0, MODE_IMMEDIATE, 78);
+  trade_rule(0, 0, 0, SIDE_BUY, 100);
+  trade_rule(0, 1, 1, SIDE_BUY, 100);
+  for (int fast = 0; fast < 2; fast++) begin
+    longint low = 1000, high = -1000;
+    int samples = 0;
+    int target = fast ? 24 : 28;
+    set_rates('{0, NUM_FEED_PORTS}, fast);
+    for (int f = 0; f < 8; f++) begin
+      int first_count = model.all_orders.size();
+      tb_frame frame = trade_packet(0, 1500, '{offsets[0], offsets[1], offsets[2], offsets[3],
+                                               offsets[4], offsets[5]},
+                                    '{instr_keys[0], instr_keys[1], instr_keys[1], instr_keys[1],
+                                      instr_keys[1], instr_keys[1]});
+      send_frame(0, frame);
+      wait_frame_done(frame);
+      wait_settled(200);
+      if (model.all_orders.size() != first_count + 6) begin
+        tb_error($sformatf("frame %0d: the model predicts %0d orders, the case needs 6", f,
+                           model.all_orders.size() - first_count));
+        continue;
+      end
+      for (int i = 1; i < 6; i++) begin
+        ref_order order = model.all_orders[first_count+i];
+        longint latency;
+        if (order.session != 1 || !sent_edge.exists(order.order_id)) begin
+          tb_error($sformatf("frame %0d: immediate order %0d not sent", f, order.order_id));
+          continue;
+        end
+        latency = sent_edge[order.order_id] - mark_edge_of(frame, offsets[i]);
+        if (latency < low) low = latency;
+        if (latency > high) high = latency;
+        samples++;
+      end
+      if (sent_edge.exists(model.all_orders[first_count].order_id) &&
+          sent_edge[model.all_orders[first_count].order_id] <
+          sent_edge[model.all_orders[first_count+5].order_id])
+        tb_error($sformatf("frame %0d: the abortable order left before the immediate ones", f));
+    end
+    $display("LATENCY %0s beside a waiting abortable order: min=%0d max=%0d spread=%0d cycles over %0d orders",
+             fast ? "25G" : "10G", low, high, high - low, samples);
+    if (samples != 40) tb_error($sformatf("%0d latency samples, expected 40", samples));
+    if (high > target)
+      tb_error($sformatf("immediate latency %0d cycles above the target of %0d", high, target));
+    if (high - low > 3) tb_error($sformatf("immediate latency spread %0d cycles above 3", high - low));
+  end
+endtask
+
+// A trigger frame cut by a lock loss or by rx_rst after its order is under way. The immediate
+// order leaves whole or aborted and the abortable one, still waiting, is dropped.
+task automatic test_abort_cut();
+  int kinds = 0;
+  start_up();
+  setup_large(8);
+  abort_session(0, 0, MODE_IMMEDIATE, 78);
+  abort_session(1, 1, MODE_ABORTABLE, 78);
+  trade_rule(0, 0, 0, SIDE_BUY, 100);
+  trade_rule(0, 1, 1, SIDE_BUY, 100);
+  port_impaired[0] = 1;
+  for (int reset = 0; reset < 2; reset++)
+  for (int s = 0; s < 2; s++) begin
+    tb_frame frame = trade_packet(0, 1500, '{0}, '{instr_keys[s]});
+    int order_port = NUM_FEED_PORTS + s;
+    longint starts = tx_starts[order_port];
+    int first_count = model.all_orders.size();
+    ref_order order;
+    frame.lost = 1;
+    send_frame(0, frame);
+
+    // immediate: once the order frame is on the wire; abortable: once the order is queued
+    if (s == 0) wait (tx_starts[order_port] != starts);
+    else wait (rx_current[0] == frame && rx_current_pos[0] >= 300);
+    if (rx_current[0] != frame) begin
+      tb_error("the trigger frame ended before the cut");
+      continue;
+    end
+    model.rx_frame_broken(frame, rx_current_pos[0] - 8);
+    if (reset) rx_rst_cycles[0] = 8;
+    else rx_bad_headers[0] = 120;
+    repeat (400) @(posedge core_clk);
+    poll(port_addr(0, PCS_RX_STATUS), 32'h10, 32'h10, 2000, "port 0 link after the cut");
+    wait_settled(200);
+    if (model.all_orders.size() != first_count + 1) begin
+      tb_error($sformatf("%0s: the model predicts %0d orders, the case needs 1",
+                         reset ? "rx_rst" : "lock loss", model.all_orders.size() - first_count));
+      continue;
+    end
+    order = model.all_orders[first_count];
+    if (order.trig_good) tb_error("the model holds the cut trigger as good");
+    if (s == 0 && !sent_edge.exists(order.order_id))
+      tb_error($sformatf("immediate order %0d did not leave", order.order_id));
+    if (s == 1 && sent_edge.exists(order.order_id))
+      tb_error($sformatf("abortable order %0d of a cut trigger reached the wire", order.order_id));
+    kinds++;
+  end
+  if (kinds != 4) tb_error($sformatf("%0d of 4 cut cases ran", kinds));
+endtask
+
+// one process per test keeps each generated coroutine small
+string abort_names[] = '{"abort_release", "abort_gearbox", "abort_mode_switch", "abort_mixed",
+                         "abort_cut"};
+int abort_selected = -1;
+bit abort_done;
+
+function automatic bit is_abort_test(string name);
+  foreach (abort_names[i]) if (abort_names[i] == name) return 1;
+  return 0;
+endfunction
+
+task automatic run_abort_test(input string name);
+  foreach (abort_names[i]) if (abort_names[i] == name) abort_selected = i;
+  wait (abort_done);
+endtask
+
+initial begin
+  wait (abort_selected == 0);
+  test_abort_release();
+  abort_done = 1;
+end
+
+initial begin
+  wait (abort_selected == 1);
+  test_abort_gearbox();
+  abort_done = 1;
+end
+
+initial begin
+  wait (abort_selected == 2);
+  test_abort_mode_switch();
+  abort_done = 1;
+end
+
+initial begin
+  wait (abort_selected == 3);
+  test_abort_mixed();
+  abort_done = 1;
+end
+
+initial begin
+  wait (abort_selected == 4);
+  test_abort_cut();
+  abort_done = 1;
+end
+
+`else
+
+function automatic bit is_abort_test(string name);
+  return 0;
+endfunction
+
+task automatic run_abort_test(input string name);
+endtask
+
+`endif

@@ -38,12 +38,12 @@ module dzh_serdes_tx_mon
   int                  window_blocks;
   int                  bad_headers;
 
-  // one block is held back, because a terminate block is judged by the block after it
-  bit                  held;
-  logic        [  1:0] held_sync;
-  logic        [ 63:0] held_payload;
-  longint              held_edge;
+  // A terminate block is only good if a start or control block follows. Frames are closed at
+  // the terminate, as the exchange sees them, and marked aborted afterwards if the next block
+  // is wrong.
   rx_state_e           state;
+  bit                  after_term;
+  tb_frame             last_closed;
 
   // frame assembly
   tb_frame             frame;
@@ -60,7 +60,7 @@ module dzh_serdes_tx_mon
     consumed = 0;
     locked = 0;
     good_headers = 0;
-    held = 0;
+    after_term = 0;
     state = RX_INIT;
     frame = null;
     shadow = null;
@@ -184,15 +184,19 @@ module dzh_serdes_tx_mon
     frame.aborted = 1;
   endfunction
 
-  // one block through the receive state machine, with the kind of the block after it
-  function automatic void receive(logic [1:0] sync, logic [63:0] payload, longint edge_number,
-                                  block_kind_e next);
+  // one block through the receive state machine
+  function automatic void receive(logic [1:0] sync, logic [63:0] payload, longint edge_number);
     block_kind_e kind = classify(sync, payload);
-    bit term_ok = next == BLK_S || next == BLK_C;
     int count = term_count(payload[7:0]);
 
+    if (after_term && kind != BLK_S && kind != BLK_C) begin
+      state = RX_E;
+      tx_bad_blocks[PORT]++;
+      if (last_closed != null) last_closed.aborted = 1;
+    end
+    after_term = 0;
     if (frame != null) block_count++;
-    if (kind == BLK_C && payload[7:0] == 8'h55 && payload[31:8] == 24'h020000)
+    if (kind == BLK_C && payload[7:0] inside {8'h4b, 8'h55} && payload[31:8] == 24'h020000)
       tx_remote_fault[PORT]++;
     if (shadow != null) begin
       if (kind == BLK_D) take_data(shadow, shadow_preamble, payload, 8);
@@ -229,19 +233,16 @@ module dzh_serdes_tx_mon
             end else tx_bad_blocks[PORT]++;
           end
           BLK_T: begin
-            if (term_ok) begin
-              state = RX_T;
-              if (frame != null) begin
-                if (preamble < 7) frame.bad_preamble = 1;
-                for (int j = 0; j < count; j++) frame.data.push_back(payload[8*(j+1)+:8]);
-                frame.term_bytes = count;
-                if (!frame.aborted) frame.end_edge = (count == 0) ? data_edge : edge_number;
-                close_frame(0);
-              end else tx_bad_blocks[PORT]++;
-            end else begin
-              state = RX_E;
-              error_in_frame(edge_number);
-            end
+            state = RX_T;
+            after_term = 1;
+            last_closed = frame;
+            if (frame != null) begin
+              if (preamble < 7) frame.bad_preamble = 1;
+              for (int j = 0; j < count; j++) frame.data.push_back(payload[8*(j+1)+:8]);
+              frame.term_bytes = count;
+              if (!frame.aborted) frame.end_edge = (count == 0) ? data_edge : edge_number;
+              close_frame(0);
+            end else tx_bad_blocks[PORT]++;
           end
           BLK_C: begin
             if (state == RX_D) error_in_frame(edge_number);
@@ -268,7 +269,7 @@ module dzh_serdes_tx_mon
     locked = 0;
     good_headers = 0;
     tx_locked[PORT] = 0;
-    held = 0;
+    after_term = 0;
     state = RX_INIT;
     if (frame != null) close_frame(1);
     if (shadow != null) close_shadow();
@@ -330,11 +331,7 @@ module dzh_serdes_tx_mon
         window_blocks = 0;
         bad_headers   = 0;
       end
-      if (held) receive(held_sync, held_payload, held_edge, classify(sync, plain));
-      held = 1;
-      held_sync = sync;
-      held_payload = plain;
-      held_edge = edge_number;
+      receive(sync, plain, edge_number);
     end
   end
 

@@ -398,14 +398,14 @@ task automatic test_abort_mixed();
       end
       for (int i = 1; i < 6; i++) begin
         ref_order order = model.all_orders[first_count+i];
-        longint latency;
+        longint delay;
         if (order.session != 1 || !sent_edge.exists(order.order_id)) begin
           tb_error($sformatf("frame %0d: immediate order %0d not sent", f, order.order_id));
           continue;
         end
-        latency = sent_edge[order.order_id] - mark_edge_of(frame, offsets[i]);
-        if (latency < low) low = latency;
-        if (latency > high) high = latency;
+        delay = sent_edge[order.order_id] - mark_edge_of(frame, offsets[i]);
+        if (delay < low) low = delay;
+        if (delay > high) high = delay;
         samples++;
       end
       if (sent_edge.exists(model.all_orders[first_count].order_id) &&
@@ -472,9 +472,121 @@ task automatic test_abort_cut();
   if (kinds != 4) tb_error($sformatf("%0d of 4 cut cases ran", kinds));
 endtask
 
+// A hand-made block stream on the TX word of feed port 0 shows that the monitor's receive
+// process loses a frame whose start block follows an error block directly.
+logic [SERDES_W-1:0] synthetic_word;
+logic [57:0] synthetic_scrambler;
+bit synthetic_bits[$];
+
+function automatic void synthetic_block(logic [1:0] sync, logic [63:0] payload);
+  synthetic_bits.push_back(sync[0]);
+  synthetic_bits.push_back(sync[1]);
+  for (int i = 0; i < 64; i++) begin
+    bit scrambled = payload[i] ^ synthetic_scrambler[38] ^ synthetic_scrambler[57];
+    synthetic_scrambler = {synthetic_scrambler[56:0], scrambled};
+    synthetic_bits.push_back(scrambled);
+  end
+endfunction
+
+function automatic void synthetic_idles(int count);
+  repeat (count) synthetic_block(SYNC_CTRL, 64'h1e);
+endfunction
+
+// start, data and terminate blocks, or an error block in place of block error_at
+function automatic void synthetic_frame(bytes_t data, int error_at = -1);
+  byte unsigned types[8] = '{8'h87, 8'h99, 8'haa, 8'hb4, 8'hcc, 8'hd2, 8'he1, 8'hff};
+  logic [63:0] error_payload = 64'h1e;
+  int full = data.size() / 8;
+  int rest = data.size() % 8;
+  for (int j = 0; j < 8; j++) error_payload[8+7*j+:7] = 7'h1e;
+  synthetic_block(SYNC_CTRL, 64'hd555555555555578);
+  for (int b = 0; b < full; b++) begin
+    logic [63:0] payload;
+    if (b + 1 == error_at) begin
+      synthetic_block(SYNC_CTRL, error_payload);
+      return;
+    end
+    for (int j = 0; j < 8; j++) payload[8*j+:8] = data[8*b+j];
+    synthetic_block(SYNC_DATA, payload);
+  end
+  if (full + 1 == error_at) begin
+    synthetic_block(SYNC_CTRL, error_payload);
+    return;
+  end
+  begin
+    logic [63:0] payload = 64'(types[rest]);
+    for (int j = 0; j < rest; j++) payload[8*(j+1)+:8] = data[8*full+j];
+    synthetic_block(SYNC_CTRL, payload);
+  end
+endfunction
+
+function automatic bit same_bytes(bytes_t a, bytes_t b);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] != b[i]) return 0;
+  return 1;
+endfunction
+
+task automatic test_abort_monitor();
+  bytes_t body;
+  bytes_t data;
+  int first_new;
+  longint lost_before;
+  start_up();
+  for (int i = 0; i < 61; i++) body.push_back(8'($urandom));
+  data = with_fcs(body);
+  synthetic_scrambler = 58'h2aaaaaaaaaaaaab;
+  synthetic_idles(400);
+  synthetic_frame(data);
+  synthetic_idles(2);
+  synthetic_frame(data, 4);
+  synthetic_idles(1);
+  synthetic_frame(data);
+  synthetic_idles(2);
+  synthetic_frame(data, 4);
+  synthetic_frame(data);
+  synthetic_idles(20);
+
+  first_new = tx_all[0].size();
+  lost_before = tx_c49_lost[0];
+  @(posedge core_clk);
+  force tx_word[0] = synthetic_word;
+  while (synthetic_bits.size() >= 32) begin
+    logic [31:0] bits;
+    for (int i = 0; i < 32; i++) bits[i] = synthetic_bits.pop_front();
+    synthetic_word <= SERDES_W'(bits);
+    @(posedge core_clk);
+  end
+  repeat (4) @(posedge core_clk);
+  release tx_word[0];
+  $display("monitor: %0d frames closed, %0d lost behind an error block", tx_all[0].size() - first_new,
+           tx_c49_lost[0] - lost_before);
+
+  if (tx_all[0].size() != first_new + 4) begin
+    tb_error($sformatf("monitor closed %0d frames of the hand-made stream, expected 4",
+                       tx_all[0].size() - first_new));
+  end else begin
+    tb_frame good = tx_all[0][first_new];
+    tb_frame cut = tx_all[0][first_new+1];
+    tb_frame after = tx_all[0][first_new+2];
+    tb_frame merged = tx_all[0][first_new+3];
+    if (good.aborted || !same_bytes(good.data, data) || good.term_bytes != data.size() % 8)
+      tb_error("monitor: the first frame was not taken whole");
+    if (!cut.aborted || cut.error_block != 4 || cut.data.size() != 24)
+      tb_error($sformatf("monitor: aborted frame with the error at block %0d after %0d bytes",
+                         cut.error_block, cut.data.size()));
+    if (after.aborted || !same_bytes(after.data, data) || after.idles_before != 1)
+      tb_error("monitor: the frame after one idle block was not taken whole");
+    if (!merged.aborted) tb_error("monitor: the frame cut by the error block was not aborted");
+  end
+  if (tx_c49_lost[0] != lost_before + 1 || tx_lost[0].size() == 0 ||
+      !same_bytes(tx_lost[0][tx_lost[0].size()-1].data, data))
+    tb_error($sformatf("monitor: %0d frames lost behind an error block, expected 1 with the frame's bytes",
+                       tx_c49_lost[0] - lost_before));
+endtask
+
 // one process per test keeps each generated coroutine small
 string abort_names[] = '{"abort_release", "abort_gearbox", "abort_mode_switch", "abort_mixed",
-                         "abort_cut"};
+                         "abort_cut", "abort_monitor"};
 int abort_selected = -1;
 bit abort_done;
 
@@ -515,6 +627,12 @@ end
 initial begin
   wait (abort_selected == 4);
   test_abort_cut();
+  abort_done = 1;
+end
+
+initial begin
+  wait (abort_selected == 5);
+  test_abort_monitor();
   abort_done = 1;
 end
 

@@ -275,9 +275,21 @@ module dzh_serdes_tx_mon
     if (shadow != null) close_shadow();
   endfunction
 
+  int last_width = 32;
+
   always @(posedge core_clk) begin
     automatic int width = word_bits(PORT);
     automatic logic [255:0] incoming = '0;
+
+    // the far end loses block lock on a rate change
+    if (width != last_width) begin
+      if (locked) lock_lost();
+      buffer = '0;
+      buffer_bits = 0;
+      word_first.delete();
+      word_edge.delete();
+    end
+    last_width = width;
 
     // the word seen at this edge was launched at the previous one
     incoming[SERDES_W-1:0] = word;

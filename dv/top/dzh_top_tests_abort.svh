@@ -288,8 +288,9 @@ task automatic test_abort_gearbox();
           get_be(cut.data, 38, 4) != get_be(whole.data, 38, 4))
         tb_error($sformatf("length %0d: the frame behind starts at sequence %0d, the aborted one had %0d",
                            lengths[k], get_be(whole.data, 38, 4), get_be(cut.data, 38, 4)));
-      $display("ABORT %0s length %0d: error block at block %0d, closed by %0s, %0d idle blocks before the next start",
+      $display("ABORT %0s length %0d: error block at block %0d, %0d cycles after the trigger's last byte, closed by %0s, %0d idle blocks before the next start",
                fast ? "25G" : "10G", lengths[k], cut.error_block,
+               cut.end_edge - edge_after(failed.byte_time[failed.data.size()-1]),
                (cut.term_bytes == 0) ? "a T0 block" : "an idle block", whole.idles_before);
       if (tx_c49_lost[port] != lost_before)
         tb_error($sformatf("length %0d: a start block followed an error block on port %0d",

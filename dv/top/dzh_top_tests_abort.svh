@@ -424,31 +424,36 @@ task automatic test_abort_mixed();
 endtask
 
 // A trigger frame cut by a lock loss or by rx_rst after its order is under way. The immediate
-// order leaves whole or aborted and the abortable one, still waiting, is dropped.
+// order leaves whole or aborted and the abortable one, still waiting, is dropped. Session 2's
+// 128-byte template is released about 19 cycles before the trigger ends at 10G, so rx_rst can
+// cut the trigger while that order is on the wire, and the order must then be aborted there.
 task automatic test_abort_cut();
   int kinds = 0;
+  int cut_reset[5] = '{0, 0, 1, 1, 1};
+  int cut_session[5] = '{0, 1, 0, 1, 2};
   start_up();
   setup_large(8);
   abort_session(0, 0, MODE_IMMEDIATE, 78);
   abort_session(1, 1, MODE_ABORTABLE, 78);
-  trade_rule(0, 0, 0, SIDE_BUY, 100);
-  trade_rule(0, 1, 1, SIDE_BUY, 100);
+  abort_session(2, 1, MODE_ABORTABLE, 128);
+  for (int k = 0; k < 3; k++) trade_rule(0, k, k, SIDE_BUY, 100);
   port_impaired[0] = 1;
-  for (int reset = 0; reset < 2; reset++)
-  for (int s = 0; s < 2; s++) begin
+  for (int c = 0; c < 5; c++) begin
+    int s = cut_session[c];
+    bit reset = cut_reset[c][0];
     tb_frame frame = trade_packet(0, 1500, '{0}, '{instr_keys[s]});
-    int order_port = NUM_FEED_PORTS + s;
+    int order_port = NUM_FEED_PORTS + model.risk_sess[s].port;
     longint starts = tx_starts[order_port];
     int first_count = model.all_orders.size();
     ref_order order;
     frame.lost = 1;
     send_frame(0, frame);
 
-    // immediate: once the order frame is on the wire; abortable: once the order is queued
-    if (s == 0) wait (tx_starts[order_port] != starts);
+    // on the wire for sessions 0 and 2, queued for session 1
+    if (s != 1) wait (tx_starts[order_port] != starts);
     else wait (rx_current[0] == frame && rx_current_pos[0] >= 300);
     if (rx_current[0] != frame) begin
-      tb_error("the trigger frame ended before the cut");
+      tb_error($sformatf("cut case %0d: the trigger frame ended before the cut", c));
       continue;
     end
     model.rx_frame_broken(frame, rx_current_pos[0] - 8);
@@ -468,9 +473,15 @@ task automatic test_abort_cut();
       tb_error($sformatf("immediate order %0d did not leave", order.order_id));
     if (s == 1 && sent_edge.exists(order.order_id))
       tb_error($sformatf("abortable order %0d of a cut trigger reached the wire", order.order_id));
+    if (s == 2 && !aborted_orders.exists(order.order_id))
+      tb_error($sformatf("abortable order %0d on the wire was not aborted after rx_rst",
+                         order.order_id));
+    $display("CUT %0s session %0d: order %0d %0s", reset ? "rx_rst" : "lock loss", s,
+             order.order_id, aborted_orders.exists(order.order_id) ? "aborted on the wire" :
+             sent_edge.exists(order.order_id) ? "sent whole" : "dropped");
     kinds++;
   end
-  if (kinds != 4) tb_error($sformatf("%0d of 4 cut cases ran", kinds));
+  if (kinds != 5) tb_error($sformatf("%0d of 5 cut cases ran", kinds));
 endtask
 
 // A hand-made block stream on the TX word of feed port 0 shows that the monitor's receive

@@ -43,7 +43,8 @@ Structure
      - Register and table access (staging registers, TBL_CMD, polling TBL_STATUS) and one task
        per table entry format, each of which also updates the model.
    * - ``dzh_top_env.svh``
-     - Order port scoreboard, order log check, counter check, latency report and end of test.
+     - Order port scoreboard, invariant checks, order log check, counter check, latency report
+       and end of test.
    * - ``dzh_top_tests.svh``
      - The tests.
 
@@ -132,13 +133,16 @@ and parse counts above.
    * - ``PCS_TX`` UNDERRUNS
      - Zero.
    * - ``HOST`` TXI_FRAMES, ``RISK`` GRANTED
-     - The host frames offered (session frames only for GRANTED).
-   * - ``ORD`` TXI_DISCARDS, REFUSED, ``RISK`` REFUSED
+     - The host frames offered, and for GRANTED the session frames the model grants.
+   * - ``ORD`` REFUSED, ``RISK`` REFUSED
+     - The session frames the model refuses.
+   * - ``ORD`` TXI_DISCARDS
      - Zero.
    * - ``ORD`` LOG_ORDERS, ``HOST`` LOG_RECORDS
      - The accepted orders, and two records for each.
    * - ``HOST`` EVT_RECORDS, REJ_RECORDS, SLOW_FRAMES
-     - The model's events, rejects and slow-path frames.
+     - The model's events (feed ranges, session-down and host refusal events), rejects and
+       slow-path frames.
    * - ``FEED`` EVENTS_LOST, ``HOST`` EVT_MERGED, EVT_LOST, REJ_LOST, SLOW_DROPPED
      - Zero. The sinks keep the queues from filling in these tests.
 
@@ -149,21 +153,29 @@ predict them, and they are not compared.
 Invariants
 ~~~~~~~~~~
 
-The following are checked in every top-level test of both builds, and a violation names the
-order, record or message that broke it.
+The scoreboard process starts at time zero and sees every frame that leaves an order port, also
+in tests that do not score frames against the model. The following are checked at the end of
+every top-level test of both builds, and a violation names the order, record or message that
+broke it.
 
 * An abortable order whose trigger frame failed its FCS never leaves with a valid FCS. The
-  scoreboard compares every frame with the abortable orders it skips.
-* Risk state equals the accepted orders applied one at a time in order id order. The orders are
-  taken from the order log, not from the model, and replayed from the entries the host wrote.
-  Each must fit its limits (quantity, long or short position, notional) at its place in the
-  replay, and the final position and notional of every instrument traded are read back from the
-  risk table.
-* Each feed sequence number reaches decision at most once and in increasing order per venue, and
-  never inside a reported gap. Reject records carry the number, and the model maps each logged
-  order to its number after matching its key, price, quantity and trigger frame.
+  scoreboard keeps the session, token and key of every order frame that left with a good FCS,
+  and compares them with the abortable orders whose trigger the model found bad.
+* Risk state equals the accepted orders and the host instrument writes and adjustments applied
+  one at a time in trigger order. The orders are taken from the order log and applied in order id
+  order. Each host write is placed after the orders whose ids are below the ORDER_ID register
+  read right after it. Each order must fit its limits (quantity, collar, long or short position,
+  notional) at its place in the replay, and the final position and notional of every instrument
+  touched are read back from the risk table.
+* Each feed sequence number reaches decision at most once and in increasing order per venue,
+  and never inside a reported gap. Reject records carry the number. A logged order takes the
+  lowest unused decision that the model saw with its venue, trigger port and frame, instrument,
+  price and quantity, and orders are taken in order id order, so the two order ports may
+  interleave their records in the log. While no reject record was lost, every decision the model
+  saw must be carried by exactly one order or reject record.
 * Each session's TCP sequence numbers stay contiguous across order and host frames, checked on
-  the frames as they leave, apart from the model.
+  the frames as they leave, apart from the model. A core reset restarts the check, because the
+  host then programs new initial sequence numbers.
 
 ``dv/scripts/check_tx.py`` reads every frame with tshark with FCS, IPv4 and TCP checksum
 validation on, checks the FCS again with Python's ``zlib.crc32``, and checks TCP sequence
@@ -300,25 +312,48 @@ Tests
    * - ``large_random``
      - large
      - Both venues trade in turn on eight sessions of both modes over both order ports, with
-       random limits, token counts, small windows, host frames and host adjustments, kill
-       switches, disabled sessions and exchange resets. Every order, reject, feed event, counter
-       and the risk state read back are checked against the model.
+       random limits and limit rewrites, token counts and two refilling buckets, small windows,
+       host frames that the window or the hold refuses, host adjustments, kill switches,
+       disabled sessions, exchange resets and a lost order port link. One session has no
+       template for the first third of the test, so its queue fills, and the log stream stalls
+       for 50 frame slots, so the log room runs out. The model predicts every order, reject, event,
+       host frame, sequence number, counter and the risk state read back, and every reject
+       reason but REJ_NO_STATE must occur.
    * - ``large_same_instrument``
      - large
      - Two decisions on one instrument where only the first fits MAX_LONG, at 10G in consecutive
-       cycles and on a 25G feed port where both land in one cycle.
+       cycles and on a 25G feed port where both land in one cycle on the two lanes of the venue.
    * - ``large_two_venues``
      - large
      - Both venues decide on one session that has one token left. The earlier decision wins, and
        venue 0 in a tie.
-   * - ``large_core_reset``, ``large_feed_reset``, ``large_order_reset``
+   * - ``large_core_reset``
      - large
-     - Each reset alone during traffic. Every interface is offered a transfer in the first cycle
-       after the reset, and an order port reset gives link rejects.
+     - core_rst alone while both venues trade. An AXI4-Lite write and read and a raw host frame
+       are offered while it is high and must be taken at the first edge after it. A frame on every
+       line port starts in that cycle too and must be dropped whole, because the RX FIFOs restart
+       through the synchronizers only later, and a second frame on every port must then reach the
+       slow path. The block must trade again after it is programmed anew.
+   * - ``large_feed_reset``, ``large_order_reset``
+     - large
+     - rx_rst of feed port 2 during a long frame, or of order port 1 while both venues trade. An
+       AXI4-Lite write, a read of the port's status, a session host frame and a frame on every
+       line port are offered in the first cycle after the reset ends. The read must not show link,
+       the frame on the reset port is lost, and the others are checked by the model. The order port reset gives link rejects. In the feed port test
+       the cut packet shows a number of messages that depends on when the reset lands, so the
+       feed counters and events are not compared there.
    * - ``large_limits``
      - large
-     - The token bucket, the send window and the kill switch reached while both venues trigger,
-       checked by count and bound.
+     - The token bucket (2 tokens every 400 cycles up to 3), a send window of nine orders and the
+       kill switch reached while both venues trigger on the same sessions, a pair of trades at a
+       time. The frames reach the model in decision order, so every outcome is predicted.
+   * - ``large_host_refusal``
+     - large
+     - Host frame H1 (200 bytes) and then H2 (100 bytes) on a session with 150 bytes of window, 24
+       of them taken. Both are refused with REJ_WINDOW, H2 because the session is held, while
+       another session's host frame and the held session's orders go on. After an acknowledgement
+       opens the window the host writes RISK_HOST_RELEASE and sends H1 and H2 again, and they
+       leave in that order.
    * - ``large_latency_10g_500``
      - large
      - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs
@@ -333,8 +368,13 @@ Not yet checked
 
 * 25G order ports and the abortable release by verdict prediction, which are tested in the
   unit testbenches only.
-* Exact prediction of window rejects when the peer window is small, token refill timing, queue
-  and log room. Tests keep these limits out of reach except where the check is an invariant.
+* Token refills are predicted only where no decision, table access or token read comes within
+  a margin of a refill, because the testbench knows the result cycle of a session table write
+  only to within a few cycles. Window rejects are predicted only while the peer does not
+  acknowledge. Queue and log room are predicted in ``large_random`` only, where each frame comes
+  after every order that can leave has left.
+* REJ_NO_STATE cannot be produced from the ports in normal operation, because the rule and hash
+  tables are swept after reset as well, so no test reaches it.
 * Event merging and lost records under a stalled host stream. The sinks keep every queue from
   filling, so the counters of merged and lost records are only checked at zero.
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame

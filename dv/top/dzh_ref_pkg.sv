@@ -294,6 +294,10 @@ package dzh_ref_pkg;
     bit session_down[NUM_SESSIONS];
     bit check_window;
     longint window_used[NUM_SESSIONS];
+    bit host_held[NUM_SESSIONS];
+    int held_reason[NUM_SESSIONS];
+    longint refill_base[NUM_SESSIONS];
+    longint refills_done[NUM_SESSIONS];
 
     // ord
     session_t sessions[NUM_SESSIONS];
@@ -310,6 +314,14 @@ package dzh_ref_pkg;
     ref_order all_orders[$];
     ref_reject rejects[$];
     ref_event events[$];
+    ref_event ord_events[$];
+    int decided_venue[$];
+    logic [63:0] decided_seq[$];
+    int decided_port[$];
+    int decided_frame[$];
+    int decided_instr[$];
+    logic [31:0] decided_price[$];
+    logic [31:0] decided_qty[$];
     longint reject_count[32];
     longint session_rejects[NUM_SESSIONS];
     longint messages[NUM_VENUES];
@@ -835,6 +847,13 @@ package dzh_ref_pkg;
       price64 = operand(rule.price_src, field, state) + 64'(rule.price_ofs);
       qty64 = (rule.qty_src == 0) ? 64'(rule.qty) :
           ((field[rule.qty_src] < 64'(rule.qty)) ? field[rule.qty_src] : 64'(rule.qty));
+      decided_venue.push_back(venue);
+      decided_seq.push_back(msg_seq);
+      decided_port.push_back(frame.port);
+      decided_frame.push_back(frame.frame_id);
+      decided_instr.push_back(instr);
+      decided_price.push_back(price64[31:0]);
+      decided_qty.push_back(qty64[31:0]);
       risk(venue, frame, msg_seq, instr, rule_index, rule.session, rule.side, price64[31:0],
            qty64[31:0], field[0][31:0]);
     endfunction
@@ -919,7 +938,8 @@ package dzh_ref_pkg;
         reject(REJ_NOTIONAL, venue, session, msg_seq, instr);
         return;
       end
-      if (rs.tokens == 0) begin
+      apply_refill(session);
+      if (risk_sess[session].tokens == 0) begin
         reject(REJ_TOKENS, venue, session, msg_seq, instr);
         return;
       end
@@ -985,18 +1005,88 @@ package dzh_ref_pkg;
       all_orders.push_back(order);
     endfunction
 
-    // host frame reservation, in trigger order with the decisions around it
-    function automatic bit host_reserve(int session, int bytes);
-      if (session_down[session] || port_down[risk_sess[session].port]) return 0;
-      if (check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd))
-        return 0;
-      window_used[session] += bytes;
-      return 1;
+    // Host frame reservations come in trigger order with the decisions around them. A refused
+    // request holds the session, and every later request of it is refused with the
+    // same reason until the host releases it. Returns the reason, REJ_NONE when granted.
+    function automatic int host_request(int session, int bytes);
+      int reason = REJ_NONE;
+      if (host_held[session]) reason = held_reason[session];
+      else if (session_down[session]) reason = REJ_SESSION_DOWN;
+      else if (port_down[risk_sess[session].port]) reason = REJ_LINK;
+      else if (check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd))
+        reason = REJ_WINDOW;
+      if (reason == REJ_NONE) begin
+        window_used[session] += bytes;
+        return reason;
+      end
+      host_held[session] = 1;
+      held_reason[session] = reason;
+      raise_ord_event(FEV_HOST_REFUSED, session, 64'(NUM_FEED_PORTS + sessions[session].port),
+                      reason);
+      return reason;
+    endfunction
+
+    function automatic void host_release(int session);
+      host_held[session] = 0;
+    endfunction
+
+    function automatic void raise_ord_event(int kind, int session, logic [63:0] first,
+                                            logic [31:0] count);
+      ref_event ev = new();
+      ev.kind = kind;
+      ev.venue = 0;
+      ev.session = session;
+      ev.first_seq = first;
+      ev.count = count;
+      ord_events.push_back(ev);
+    endfunction
+
+    // an RST or FIN from the exchange
+    function automatic void session_closed(int session, logic [31:0] seq, logic [7:0] flags);
+      session_down[session] = 1;
+      raise_ord_event(FEV_SESSION_DOWN, session, 64'(seq), 32'(flags));
+    endfunction
+
+    // The refill groups of a session follow its last table write every INTERVAL + 1 cycles.
+    // The testbench does not see the write's result cycle, so tests keep decisions and host
+    // items well away from every refill.
+    function automatic void session_written(int session, longint cycle);
+      refill_base[session]  = cycle - 8;
+      refills_done[session] = 0;
+    endfunction
+
+    function automatic longint next_refill(int session);
+      longint period = longint'(risk_sess[session].interval) + 1;
+      return refill_base[session] + period * ((now - refill_base[session]) / period + 1);
+    endfunction
+
+    function automatic void apply_refill(int session);
+      risk_session_t rs = risk_sess[session];
+      longint period = longint'(rs.interval) + 1;
+      longint due = (now > refill_base[session]) ? (now - refill_base[session]) / period : 0;
+      longint tokens = rs.tokens;
+      if (due <= refills_done[session]) return;
+      tokens += longint'(rs.refill) * (due - refills_done[session]);
+      risk_sess[session].tokens = int'((tokens > rs.depth) ? rs.depth : tokens);
+      refills_done[session] = due;
     endfunction
 
     function automatic void adjust_session(int session, bit tokens_set, int tokens, int released);
+      apply_refill(session);
       if (tokens_set) risk_sess[session].tokens = tokens;
       window_used[session] -= released;
+    endfunction
+
+    // places of queue and log room that the orders still held take, once the rest have left
+    function automatic void settle_rooms(bit log_drained);
+      int held = 0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        int waiting = 0;
+        foreach (orders[s][i]) if (orders[s][i].mode != MODE_ABORTABLE || orders[s][i].trig_good) waiting++;
+        queue_room[s] = 4 - waiting;
+        held += waiting;
+      end
+      if (log_drained) log_room = LOG_ORDERS - held;
     endfunction
 
     function automatic void adjust_instr(int venue, int instr, int pos_op,

@@ -95,7 +95,7 @@ endfunction
 // one session on an order port with its template, risk entry and peer
 task automatic setup_session(input int session, input int order_port, input bit mode,
                              input logic [31:0] peer_wnd = 32'd1000000, input int wscale = 5,
-                             input int tokens = 65535);
+                             input int tokens = 65535, input bit commit = 1);
   session_t sess;
   template_t t;
   risk_session_t rs;
@@ -113,7 +113,7 @@ task automatic setup_session(input int session, input int order_port, input bit 
   prog_session(session, sess);
   t = make_template(session, sess);
   prog_template(session, t);
-  commit_template(session);
+  if (commit) commit_template(session);
   set_ack(session, $urandom, 16'(peer_wnd >> wscale));
 
   rs = '{default: 0};
@@ -342,33 +342,34 @@ function automatic int host_tcp_ofs_len(bytes_t f);
   return tcp + 4 * f[tcp+12][7:4];
 endfunction
 
-// An order can leave before its trigger frame has ended, and the model
-// sees a frame only at its end, so a frame it cannot yet place waits.
+// An order can leave before its trigger frame has ended, and the model sees a frame only at its
+// end, so a frame it cannot yet place waits. The invariant checks run on every order port frame,
+// also while a test leaves the frames unscored.
 task automatic scoreboard();
   longint waited[NUM_PORTS];
-  scoreboard_on = 1;
   forever begin
     @(posedge core_clk);
+    if (core_rst) foreach (wire_started[s]) wire_started[s] = 0;
+    if (model == null) continue;
     for (int p = 0; p < NUM_PORTS; p++) begin
       while (tx_frames[p].size() > 0) begin
         tb_frame frame = tx_frames[p][0];
-        if (!check_tx_frames) begin
-          void'(tx_frames[p].pop_front());
-          continue;
-        end
-        if (p < NUM_FEED_PORTS) tb_error($sformatf("feed port %0d sent a frame", p));
-        else if (!score_frame(frame, waited[p] > 20000)) begin
-          waited[p]++;
-          break;
+        if (scoreboard_on && check_tx_frames) begin
+          if (p < NUM_FEED_PORTS) tb_error($sformatf("feed port %0d sent a frame", p));
+          else if (!score_frame(frame, waited[p] > 20000)) begin
+            waited[p]++;
+            break;
+          end
         end
         waited[p] = 0;
-        if (p >= NUM_FEED_PORTS && !frame.aborted && find_session(frame.data, p) >= 0)
-          check_wire_seq(find_session(frame.data, p), frame);
+        if (p >= NUM_FEED_PORTS && !frame.aborted) watch_frame(frame);
         void'(tx_frames[p].pop_front());
       end
     end
   end
 endtask
+
+initial scoreboard();
 
 // order log records against the accepted orders
 task automatic check_log();
@@ -451,46 +452,60 @@ task automatic check_log();
       tb_error($sformatf("order %0d: %0d copy and %0d status records", i, copies[i], status[i]));
 endtask
 
-// feed event records against the model's gap, tainted and malformed ranges
+// Event records against the model. Feed ranges and ord events come from different sources, so
+// each kind of source is compared in its own order.
+function automatic void compare_event(int number, bytes_t rec, ref_event expected);
+  logic [63:0] beat0 = get_le(rec, 0, 8);
+  logic [63:0] beat1 = get_le(rec, 8, 8);
+  if (beat0[3:0] != expected.kind || beat0[8] != expected.venue ||
+      beat0[11:9] != 3'(expected.session) || beat1 != expected.first_seq ||
+      beat0[63:32] != expected.count)
+    tb_error($sformatf(
+             "event %0d: kind %0d venue %0d session %0d first %0d count %0d, expected kind %0d venue %0d session %0d first %0d count %0d",
+             number,
+             beat0[3:0],
+             beat0[8],
+             beat0[11:9],
+             beat1,
+             beat0[63:32],
+             expected.kind,
+             expected.venue,
+             expected.session,
+             expected.first_seq,
+             expected.count
+             ));
+endfunction
+
 task automatic check_events();
   int next = 0;
+  int next_ord = 0;
   foreach (u_event.records[r]) begin
     bytes_t rec = u_event.records[r];
     logic [63:0] beat0 = get_le(rec, 0, 8);
-    logic [63:0] beat1 = get_le(rec, 8, 8);
+    bit from_ord = beat0[3:0] == FEV_SESSION_DOWN || beat0[3:0] == FEV_HOST_REFUSED;
     if (rec.size() != 16) begin
       tb_error($sformatf("event record %0d of %0d bytes", r, rec.size()));
       continue;
     end
-    if (beat0[3:0] < FEV_GAP || beat0[3:0] > FEV_MALFORMED) continue;
-    if (next >= model.events.size()) begin
+    if (from_ord ? next_ord >= model.ord_events.size() : next >= model.events.size()) begin
       tb_error($sformatf(
-               "unexpected event kind %0d venue %0d first %0d count %0d",
+               "unexpected event kind %0d venue %0d session %0d first %0d count %0d",
                beat0[3:0],
                beat0[8],
-               beat1,
+               beat0[11:9],
+               get_le(rec, 8, 8),
                beat0[63:32]
                ));
       continue;
     end
-    if (beat0[3:0] != model.events[next].kind || beat0[8] != model.events[next].venue ||
-          beat1 != model.events[next].first_seq || beat0[63:32] != model.events[next].count)
-      tb_error($sformatf(
-               "event %0d: kind %0d venue %0d first %0d count %0d, expected kind %0d venue %0d first %0d count %0d",
-               next,
-               beat0[3:0],
-               beat0[8],
-               beat1,
-               beat0[63:32],
-               model.events[next].kind,
-               model.events[next].venue,
-               model.events[next].first_seq,
-               model.events[next].count
-               ));
-    next++;
+    if (from_ord) compare_event(r, rec, model.ord_events[next_ord++]);
+    else compare_event(r, rec, model.events[next++]);
   end
   if (next != model.events.size())
     tb_error($sformatf("%0d feed events, expected %0d", next, model.events.size()));
+  if (next_ord != model.ord_events.size())
+    tb_error($sformatf("%0d session down and host refusal events, expected %0d", next_ord,
+                       model.ord_events.size()));
 endtask
 
 // reject records in order, while none was lost
@@ -630,6 +645,7 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
     check_rejects();
     check_slow_path();
   end
+  check_abortable();
   check_risk_replay();
   check_decision_order();
   if (u_axil.timeouts > 0)
@@ -682,9 +698,7 @@ task automatic setup_trading(input int instruments, input int sessions,
   for (int p = 0; p < NUM_FEED_PORTS; p++)
     prog_filter(p, 0, p % 2 ? 32'hef0a0102 : 32'hef0a0101, p % 2 ? 16'd30002 : 16'd30001);
   for (int v = 0; v < NUM_VENUES; v++) feed_start(v, 64'd1);
-  fork
-    scoreboard();
-  join_none
+  scoreboard_on = 1;
 endtask
 
 // a session host frame: the template's headers with a payload of its own
@@ -698,9 +712,15 @@ function automatic bytes_t make_host_frame(int session, int payload_bytes);
   return f;
 endfunction
 
-task automatic send_host_frame(input int session, input int payload_bytes);
-  bytes_t f = make_host_frame(session, payload_bytes);
+// The model reserves the frame's bytes or refuses it, unless the test leaves the window
+// unchecked. A refused frame is discarded and reported with its reason.
+task automatic send_host_frame(input int session, input int payload_bytes, input bit now = 0);
+  send_host_bytes(session, make_host_frame(session, payload_bytes), now);
+endtask
+
+task automatic send_host_bytes(input int session, input bytes_t f, input bit now = 0);
   bytes_t record;
+  int reason = model.check_window ? model.host_request(session, f.size() - 54) : REJ_NONE;
   logic [63:0] header = '0;
   header[2:0] = 3'(NUM_FEED_PORTS + model.sessions[session].port);
   header[8] = 1;
@@ -710,10 +730,14 @@ task automatic send_host_frame(input int session, input int payload_bytes);
   for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
   foreach (f[i]) record.push_back(f[i]);
   host_frames_offered++;
-  host_expect[session].push_back(f);
-  host_ip_ofs[session].push_back(14);
-  host_tcp_ofs[session].push_back(34);
-  u_txi.send(record);
+  if (reason == REJ_NONE) begin
+    host_expect[session].push_back(f);
+    host_ip_ofs[session].push_back(14);
+    host_tcp_ofs[session].push_back(34);
+  end else begin
+    host_frames_refused++;
+  end
+  u_txi.send(record, now);
 endtask
 
 // rules that fire on every message of the given types
@@ -851,37 +875,104 @@ function automatic void check_wire_seq(int session, tb_frame frame);
   wire_next[session] = seq + 32'(length);
 endfunction
 
-// Risk state must equal the accepted orders applied one at a time in order id order, each
-// within the limits the running state allows. The orders come from the log, not from the model.
+// order frames that left with a good FCS, by session, token and key
+int left_session[$];
+int left_token[$];
+logic [31:0] left_key[$];
+
+function automatic void watch_frame(tb_frame frame);
+  int s = find_session(frame.data, frame.port);
+  template_t t;
+  int length;
+  if (s < 0) return;
+  check_wire_seq(s, frame);
+  t = model.templates[s];
+  if (!fcs_ok(frame.data) || t.frame.size() == 0 || !t.field[TF_TOKEN][7] || !t.field[TF_KEY][7])
+    return;
+  length = (t.frame.size() < 60) ? 64 : t.frame.size() + 4;
+  if (frame.data.size() != length) return;
+  left_session.push_back(s);
+  left_token.push_back(int'(get_be(frame.data, t.field[TF_TOKEN][6:0], 4)));
+  left_key.push_back(32'(get_be(frame.data, t.field[TF_KEY][6:0], 4)));
+endfunction
+
+// The model knows every trigger verdict once the test has ended, so the frames are checked then.
+function automatic void check_abortable();
+  foreach (left_token[i]) begin
+    ref_order order;
+    if (left_token[i] < 0 || left_token[i] >= model.all_orders.size()) continue;
+    order = model.all_orders[left_token[i]];
+    if (order.mode == MODE_ABORTABLE && !order.trig_good && order.session == left_session[i] &&
+        order.key == left_key[i])
+      tb_error($sformatf(
+               "invariant: order %0d left with a good FCS although its abortable trigger (port %0d frame %0d) failed",
+               order.order_id,
+               order.trig_port,
+               order.trig_frame
+               ));
+  end
+endfunction
+
+// host writes of instrument risk state, each placed after the orders accepted before it
+int risk_item_key[$];
+int risk_item_after[$];
+logic [255:0] risk_item_entry[$];
+
+task automatic note_risk_item(input int key, input logic [255:0] entry);
+  logic [31:0] next_id;
+  reg_read(RISK_ORDER_ID, next_id);
+  risk_item_key.push_back(key);
+  risk_item_after.push_back(int'(next_id));
+  risk_item_entry.push_back(entry);
+endtask
+
+function automatic void apply_risk_item(ref risk_instr_t state[int], input int item);
+  int k = risk_item_key[item];
+  logic [255:0] entry = risk_item_entry[item];
+  if (!state.exists(k)) state[k] = '{default: 0};
+  if (entry[137:136] == 1) state[k].position = entry[31:0];
+  else if (entry[137:136] == 2) state[k].position += $signed(entry[31:0]);
+  if (entry[139:138] == 1) state[k].notional = entry[95:32];
+  else if (entry[139:138] == 2) state[k].notional += entry[95:32];
+  if (entry[140]) state[k].ref_px = entry[127:96];
+  if (entry[141]) state[k].profile = entry[135:128];
+endfunction
+
+// copy records of the log by order id, which is trigger order
+function automatic void log_copies(ref bytes_t copies[int]);
+  foreach (u_log.records[r])
+  if (u_log.records[r].size() == 40 && u_log.records[r][0] == 8'h01)
+    copies[int'(get_le(u_log.records[r], 4, 4))] = u_log.records[r];
+endfunction
+
+// Risk state must equal the accepted orders and the host writes applied one at a time in trigger
+// order, each order within the limits the running state allows. The orders come from the log.
 task automatic check_risk_replay();
   risk_instr_t state[int];
   bit touched[int];
-  int last_id = -1;
-  foreach (risk_start[k]) state[k] = risk_start[k];
-  foreach (u_log.records[r]) begin
-    bytes_t rec = u_log.records[r];
-    logic [63:0] beat0, beat2, beat3;
-    int id, venue, instr, k;
-    bit side;
-    logic signed [31:0] price;
-    logic [31:0] qty, magnitude;
+  bytes_t copies[int];
+  int item = 0;
+  log_copies(copies);
+  foreach (copies[id]) begin
+    bytes_t rec = copies[id];
+    logic [63:0] beat0 = get_le(rec, 0, 8);
+    logic [63:0] beat2 = get_le(rec, 16, 8);
+    logic [63:0] beat3 = get_le(rec, 24, 8);
+    int venue = int'(beat0[18]);
+    int instr = int'(beat3[61:48]);
+    int k = venue * 16384 + instr;
+    bit side = beat0[17];
+    logic signed [31:0] price = beat2[31:0];
+    logic [31:0] qty = beat2[63:32];
+    logic [31:0] magnitude;
     logic signed [33:0] position;
     logic [64:0] notional;
     limit_t limit;
-    if (rec.size() != 40 || rec[0] != 8'h01) continue;
-    beat0 = get_le(rec, 0, 8);
-    beat2 = get_le(rec, 16, 8);
-    beat3 = get_le(rec, 24, 8);
-    id = int'(beat0[63:32]);
-    venue = int'(beat0[18]);
-    side = beat0[17];
-    instr = int'(beat3[61:48]);
-    price = beat2[31:0];
-    qty = beat2[63:32];
-    if (id <= last_id)
-      tb_error($sformatf("invariant: log copy record of order %0d after order %0d", id, last_id));
-    last_id = id;
-    k = venue * 16384 + instr;
+    while (item < risk_item_key.size() && risk_item_after[item] <= id) begin
+      apply_risk_item(state, item);
+      touched[risk_item_key[item]] = 1;
+      item++;
+    end
     if (!state.exists(k)) state[k] = '{default: 0};
     limit = model.get_limit(venue, state[k].profile);
     position = (side == SIDE_BUY) ? $signed(34'(state[k].position)) + $signed({2'b0, qty}) :
@@ -890,17 +981,25 @@ task automatic check_risk_replay();
     notional = 65'(state[k].notional) + 65'(64'(magnitude) * 64'(qty));
     if ((side == SIDE_BUY && position > $signed({2'b0, limit.max_long})) ||
         (side != SIDE_BUY && position < -$signed({2'b0, limit.max_short})) ||
-        notional > 65'(limit.max_notional) || qty == 0 || qty > limit.max_qty)
+        notional > 65'(limit.max_notional) || qty == 0 || qty > limit.max_qty ||
+        $signed(34'(price)) < $signed(34'(state[k].ref_px)) - $signed({2'b0, limit.collar}) ||
+        $signed(34'(price)) > $signed(34'(state[k].ref_px)) + $signed({2'b0, limit.collar}))
       tb_error($sformatf(
-               "invariant: order %0d (instrument %0d, side %0d, qty %0d) breaks its limits when applied after the orders before it",
+               "invariant: order %0d (venue %0d instrument %0d, side %0d, price %0d, qty %0d) breaks its limits when applied after the orders before it",
                id,
+               venue,
                instr,
                side,
+               price,
                qty
                ));
     state[k].position = 32'(position);
     state[k].notional = notional[63:0];
     touched[k] = 1;
+  end
+  for (; item < risk_item_key.size(); item++) begin
+    apply_risk_item(state, item);
+    touched[risk_item_key[item]] = 1;
   end
   foreach (touched[k]) begin
     logic [255:0] entry;
@@ -922,16 +1021,29 @@ task automatic check_risk_replay();
   end
 endtask
 
-// Every decided sequence number of a venue is decided once, in increasing order and never
-// inside a reported gap. Orders carry no feed number, so the model maps order ids to numbers.
+// Each decided message of a venue is decided once, in increasing order and never inside a
+// reported gap. Reject records carry the number. Orders carry none, so each logged order takes
+// the lowest unused decision that the model saw with its venue, trigger frame, instrument, price
+// and quantity. Where the model follows every frame, each of its decisions must be seen.
+bit decisions_exact = 1;
+
+function automatic string decision_key(int venue, int port, int frame, int instr,
+                                       logic [31:0] price, logic [31:0] qty);
+  return $sformatf("%0d/%0d/%0d/%0d/%0d/%0d", venue, port, frame & 16'hffff, instr, price, qty);
+endfunction
+
 task automatic check_decision_order();
   logic [63:0] last_order[NUM_VENUES];
   logic [63:0] last_reject[NUM_VENUES];
   bit seen_order[NUM_VENUES];
   bit seen_reject[NUM_VENUES];
-  bit decided[logic [64:0]];
+  int decided[logic [64:0]];
+  int candidates[string][$];
+  bit known[logic [64:0]];
+  bytes_t copies[int];
   logic [63:0] gap_first[$], gap_count[$];
   int gap_venue[$];
+  logic [31:0] lost;
   foreach (u_event.records[r]) begin
     logic [63:0] beat0, beat1;
     if (u_event.records[r].size() != 16) continue;
@@ -942,30 +1054,37 @@ task automatic check_decision_order();
     gap_first.push_back(beat1);
     gap_count.push_back(64'(beat0[63:32]));
   end
-  foreach (u_log.records[r]) begin
-    bytes_t rec = u_log.records[r];
-    logic [63:0] beat0, beat2, beat3, seq;
-    int id, venue;
-    ref_order order;
-    if (rec.size() != 40 || rec[0] != 8'h01) continue;
-    beat0 = get_le(rec, 0, 8);
-    beat2 = get_le(rec, 16, 8);
-    beat3 = get_le(rec, 24, 8);
-    id = int'(beat0[63:32]);
-    venue = int'(beat0[18]);
-    if (id >= model.all_orders.size()) continue;
-    order = model.all_orders[id];
-    if (order.key != beat3[31:0] || order.price != beat2[31:0] || order.qty != beat2[63:32] ||
-        order.trig_port != int'(beat0[22:20]) || 16'(order.trig_frame) != beat3[47:32])
+  foreach (model.decided_seq[d]) begin
+    candidates[decision_key(
+        model.decided_venue[d], model.decided_port[d], model.decided_frame[d],
+        model.decided_instr[d], model.decided_price[d], model.decided_qty[d]
+    )].push_back(d);
+    known[{1'(model.decided_venue[d]), model.decided_seq[d]}] = 1;
+  end
+
+  log_copies(copies);
+  foreach (copies[id]) begin
+    logic [63:0] beat0 = get_le(copies[id], 0, 8);
+    logic [63:0] beat2 = get_le(copies[id], 16, 8);
+    logic [63:0] beat3 = get_le(copies[id], 24, 8);
+    int venue = int'(beat0[18]);
+    string key = decision_key(venue, int'(beat0[22:20]), int'(beat3[47:32]), int'(beat3[61:48]),
+                              beat2[31:0], beat2[63:32]);
+    logic [63:0] seq;
+    if (!candidates.exists(key) || candidates[key].size() == 0) begin
+      tb_error($sformatf(
+               "invariant: order %0d (venue %0d port %0d frame %0d instrument %0d) matches no message that reached decision",
+               id, venue, beat0[22:20], beat3[47:32], beat3[61:48]));
       continue;
-    seq = model.all_orders[id].seq;
+    end
+    seq = model.decided_seq[candidates[key].pop_front()];
     if (seen_order[venue] && seq <= last_order[venue])
       tb_error($sformatf("invariant: order %0d decided message %0d of venue %0d after message %0d",
                          id, seq, venue, last_order[venue]));
     if (decided.exists({1'(venue), seq}))
       tb_error($sformatf("invariant: message %0d of venue %0d decided twice (order %0d)", seq,
                          venue, id));
-    decided[{1'(venue), seq}] = 1;
+    decided[{1'(venue), seq}]++;
     seen_order[venue] = 1;
     last_order[venue] = seq;
   end
@@ -982,7 +1101,10 @@ task automatic check_decision_order();
     if (decided.exists({1'(venue), seq}))
       tb_error($sformatf("invariant: message %0d of venue %0d decided twice (reject record %0d)",
                          seq, venue, r));
-    decided[{1'(venue), seq}] = 1;
+    else if (!known.exists({1'(venue), seq}))
+      tb_error($sformatf("invariant: reject record %0d decided message %0d of venue %0d, which the feed never delivered to decision",
+                         r, seq, venue));
+    decided[{1'(venue), seq}]++;
     seen_reject[venue] = 1;
     last_reject[venue] = seq;
   end
@@ -997,10 +1119,52 @@ task automatic check_decision_order();
                  gap_first[g],
                  gap_first[g] + gap_count[g] - 1
                  ));
+
+  // every decision once, while no reject record was lost
+  reg_read(HOST_REJ_LOST, lost);
+  if (decisions_exact && lost == 0)
+    foreach (known[key])
+      if (!decided.exists(key))
+        tb_error($sformatf("invariant: message %0d of venue %0d reached decision in the model but no order or reject record carries it",
+                           key[63:0], key[64]));
 endtask
+
+// clears what the scoreboard keeps of the traffic before a core reset
+function automatic void restart_scoreboard();
+  foreach (wire_started[s]) wire_started[s] = 0;
+  risk_item_key.delete();
+  risk_item_after.delete();
+  risk_item_entry.delete();
+  left_session.delete();
+  left_token.delete();
+  left_key.delete();
+  u_log.records.delete();
+  u_slow.records.delete();
+  u_event.records.delete();
+  u_reject.records.delete();
+  orders_sent = 0;
+  host_sent = 0;
+  host_frames_offered = 0;
+  host_frames_refused = 0;
+  raw_frames_offered = 0;
+  foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
+  foreach (port_host_sent[p]) port_host_sent[p] = 0;
+  foreach (port_aborted[p]) port_aborted[p] = 0;
+  aborted_orders.delete();
+  sent_seq.delete();
+  sent_id.delete();
+  sent_edge.delete();
+  latency.delete();
+  for (int s = 0; s < NUM_SESSIONS; s++) begin
+    host_expect[s].delete();
+    host_ip_ofs[s].delete();
+    host_tcp_ofs[s].delete();
+  end
+endfunction
 
 // counts of the host queues, order ports and line fronts
 int host_frames_offered;
+int host_frames_refused;
 int raw_frames_offered;
 int port_orders_sent[NUM_PORTS];
 int port_host_sent[NUM_PORTS];
@@ -1039,12 +1203,12 @@ task automatic check_more_counters();
   expect_counter(HOST_TXI_FRAMES, host_frames_offered + raw_frames_offered,
                  "host frames passed to ord");
   expect_counter(ORD_TXI_DISCARDS, 0, "host frames discarded");
-  expect_counter(ORD_REFUSED, 0, "host frames refused");
-  expect_counter(RISK_GRANTED, host_frames_offered, "host frame reservations");
-  expect_counter(RISK_REFUSED, 0, "host frame refusals");
+  expect_counter(ORD_REFUSED, host_frames_refused, "host frames refused");
+  expect_counter(RISK_GRANTED, host_frames_offered - host_frames_refused, "host frame reservations");
+  expect_counter(RISK_REFUSED, host_frames_refused, "host frame refusals");
   expect_counter(ORD_LOG_ORDERS, model.all_orders.size(), "orders logged");
   expect_counter(HOST_LOG_RECORDS, 2 * model.all_orders.size(), "log records");
-  expect_counter(HOST_EVT_RECORDS, model.events.size(), "event records");
+  expect_counter(HOST_EVT_RECORDS, model.events.size() + model.ord_events.size(), "event records");
   expect_counter(HOST_EVT_MERGED, 0, "events merged");
   expect_counter(HOST_EVT_LOST, 0, "events lost");
   expect_counter(HOST_REJ_RECORDS, model.rejects.size(), "reject records");

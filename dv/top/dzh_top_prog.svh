@@ -354,9 +354,6 @@ task automatic prog_limit(input int venue, input int profile, input limit_t limi
   tbl_write(TBL_LIMIT, venue * 256 + profile, entry);
 endtask
 
-// risk entries as the host wrote them, the start of the invariant replay
-risk_instr_t risk_start[int];
-
 task automatic prog_risk_instr(input int venue, input int instr, input risk_instr_t state);
   logic [255:0] entry = '0;
   entry[31:0] = state.position;
@@ -364,8 +361,11 @@ task automatic prog_risk_instr(input int venue, input int instr, input risk_inst
   entry[127:96] = state.ref_px;
   entry[135:128] = state.profile;
   model.risk_instr[venue][instr] = state;
-  risk_start[venue*16384+instr] = state;
   tbl_write(TBL_RISK_INSTR, venue * 16384 + instr, entry);
+
+  // the replay takes a whole-entry write as an adjustment that sets every field
+  entry[141:136] = 6'b110101;
+  note_risk_item(venue * 16384 + instr, entry);
 endtask
 
 task automatic prog_risk_session(input int session, input risk_session_t rs);
@@ -381,6 +381,7 @@ task automatic prog_risk_session(input int session, input risk_session_t rs);
   entry[95:80] = 16'(rs.tokens);
   model.risk_sess[session] = rs;
   tbl_write(TBL_RISK_SESSION, session, entry);
+  model.session_written(session, longint'(core_edge));
 endtask
 
 // TCP sessions and templates

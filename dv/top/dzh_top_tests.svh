@@ -407,27 +407,11 @@ task automatic test_core_reset();
   peer_sessions.delete();
   session_port_base += 100;
   model = new();
-  u_log.records.delete();
-  u_slow.records.delete();
-  u_event.records.delete();
-  u_reject.records.delete();
-  risk_start.delete();
-  foreach (wire_started[s]) wire_started[s] = 0;
+  restart_scoreboard();
 
-  // counters restarted at the reset, and the raw frame sent after it is the first of its port
-  orders_sent = 0;
-  host_sent = 0;
-  host_frames_offered = 0;
+  // the raw frame sent after the reset is the first of its port
   raw_frames_offered = 1;
-  foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
-  foreach (port_host_sent[p]) port_host_sent[p] = 0;
-  foreach (port_aborted[p]) port_aborted[p] = 0;
-  aborted_orders.delete();
   port_host_sent[NUM_FEED_PORTS] = 1;
-  sent_seq.delete();
-  sent_id.delete();
-  sent_edge.delete();
-  latency.delete();
   wait_init();
   check_tx_frames = 1;
   setup_trading(200, 1);

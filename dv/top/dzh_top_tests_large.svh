@@ -107,8 +107,11 @@ task automatic wait_settled(input int cycles = 200);
     guard++;
     for (int p = 0; p < NUM_PORTS; p++) if (rx_queue[p].size() > 0 || tx_frames[p].size() > 0) busy = 1;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
+      // orders of a session without a template stay in its queue
       foreach (model.orders[s][i])
-      if (!(model.orders[s][i].mode == MODE_ABORTABLE && !model.orders[s][i].trig_good)) busy = 1;
+      if (model.committed[s] && !(model.orders[s][i].mode == MODE_ABORTABLE &&
+                                  !model.orders[s][i].trig_good))
+        busy = 1;
       if (host_expect[s].size() > 0) busy = 1;
     end
     idle = busy ? 0 : idle + 1;
@@ -188,9 +191,7 @@ task automatic setup_large(input int instruments);
     feed_start(v, 64'd1);
     venue_seq[v] = 64'd1;
   end
-  fork
-    scoreboard();
-  join_none
+  scoreboard_on = 1;
 endtask
 
 // risk state read back against the model
@@ -217,7 +218,10 @@ task automatic check_risk_state(input int instruments);
                ));
   end
   for (int s = 0; s < NUM_SESSIONS; s++) begin
-    risk_session_t rs = model.risk_sess[s];
+    risk_session_t rs;
+    avoid_refills(100);
+    model.apply_refill(s);
+    rs = model.risk_sess[s];
     tbl_read(TBL_RISK_SESSION, s, entry);
     if (entry[0] !== rs.enable || entry[1] !== rs.kill || entry[2] !== rs.mode ||
         entry[4] !== 1'(rs.port) || entry[27:16] !== 12'(rs.order_bytes) ||
@@ -243,6 +247,7 @@ task automatic send_peer_reset(input int session);
   session_t sess = model.sessions[session];
   bytes_t d;
   logic [31:0] pseudo;
+  logic [31:0] peer_seq = $urandom;
   tb_frame frame;
   repeat (54) d.push_back(8'h00);
   for (int i = 0; i < 6; i++) begin
@@ -259,7 +264,7 @@ task automatic send_peer_reset(input int session);
   put_be(d, 24, 2, 64'(~ones_sum(d, 14, 20)));
   put_be(d, 34, 2, sess.remote_port);
   put_be(d, 36, 2, sess.local_port);
-  put_be(d, 38, 4, 64'($urandom));
+  put_be(d, 38, 4, 64'(peer_seq));
   put_be(d, 42, 4, model.snd_nxt[session]);
   d[46] = 8'h50;
   d[47] = 8'h04;
@@ -270,7 +275,7 @@ task automatic send_peer_reset(input int session);
   send_frame(NUM_FEED_PORTS + sess.port, frame);
   wait_frame_done(frame);
   repeat (20) @(posedge core_clk);
-  model.session_down[session] = 1;
+  model.session_closed(session, peer_seq, 8'h04);
 endtask
 
 // the host writes the session entry again, going on from the last sequence number sent
@@ -287,14 +292,78 @@ task automatic reopen_session(input int session);
   end
 endtask
 
+task automatic report_rejects(input string name);
+  string line = "";
+  for (int reason = 1; reason <= 15; reason++) begin
+    dzh_reject_e code = dzh_reject_e'(reason);
+    if (model.reject_count[reason] != 0)
+      line = {line, $sformatf(" %s=%0d", code.name(), model.reject_count[reason])};
+  end
+  $display("%s rejects:%s", name, line);
+endtask
+
 task automatic cover_rejects(input int reasons[$]);
   foreach (reasons[i])
   if (model.reject_count[reasons[i]] == 0)
     tb_error($sformatf("no decision was rejected with reason %0d", reasons[i]));
 endtask
 
+// The refill groups of the bucket sessions are known only to within a few cycles, so nothing that
+// reads or changes tokens is placed within the margin of one.
+task automatic avoid_refills(input int window);
+  bit near = 1;
+  while (near) begin
+    near = 0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      longint next = model.next_refill(s);
+      longint period = longint'(model.risk_sess[s].interval) + 1;
+      if (model.risk_sess[s].refill != 0 &&
+          (next - model.now < longint'(window) || model.now - (next - period) < 24))
+        near = 1;
+    end
+    if (near) repeat (8) @(posedge core_clk);
+  end
+endtask
+
+// order port o loses its link for a while, so its sessions are rejected with REJ_LINK
+task automatic order_port_down(input int o, input int cycles);
+  int port = NUM_FEED_PORTS + o;
+  rx_rst_cycles[port] = cycles;
+  wait (rx_rst[port] === 1'b1);
+  repeat (50) @(posedge core_clk);
+  model.port_down[o] = 1;
+  port_impaired[port] = 1;
+endtask
+
+task automatic order_port_up(input int o);
+  int port = NUM_FEED_PORTS + o;
+  wait (rx_rst[port] === 1'b0);
+  poll(port_addr(8'(port), PCS_RX_STATUS), 32'h10, 32'h10, 400, "order port link after rx_rst");
+  repeat (20) @(posedge core_clk);
+  model.port_down[o] = 0;
+endtask
+
+task automatic release_host_hold(input int session);
+  reg_write(RISK_HOST_RELEASE, 32'h1 << session);
+  model.host_release(session);
+endtask
+
+function automatic limit_t random_limit();
+  limit_t limit = wide_limit();
+  limit.max_long = $urandom_range(800, 50);
+  limit.max_short = $urandom_range(800, 50);
+  limit.max_qty = $urandom_range(300, 40);
+  limit.max_notional = 64'($urandom_range(5000000, 500000));
+  limit.collar = $urandom_range(3000, 100);
+  return limit;
+endfunction
+
 // Random trading on both venues. Frames of the two venues alternate with room between them,
-// so the model's frame-end order is the trigger order. Host actions come between frames.
+// so the model's frame-end order is the trigger order. Host actions come between frames, and
+// before each frame the queue and log room of the model are set to what the orders still held
+// take.
+localparam int BLOCKED_SESSION = 4;
+
 task automatic test_large_random();
   int slots;
   int host_actions = 0;
@@ -302,31 +371,40 @@ task automatic test_large_random();
   int gap_packets = 0;
   int undo_slot = -1;
   int undo_action, undo_session;
+  int commit_slot, stall_slot;
+  bit log_stalled = 0;
+  int bucket_sessions[2] = '{1, 6};
+  int forced_actions[$];
   start_up();
   if (!$value$plusargs("slots=%d", slots)) slots = 500;
+  commit_slot = slots / 3;
+  stall_slot = 2 * slots / 3;
   peer_ack_enable = 0;
   model.check_window = 1;
+  model.check_rooms = 1;
   setup_large(large_instruments);
 
-  // sessions of both modes on both ports, some with small windows or few tokens
+  // Sessions of both modes on both ports, some with small windows, few tokens or a refilling
+  // bucket. One session has no committed template, so its orders stay queued until it has one.
   for (int s = 0; s < NUM_SESSIONS; s++) begin
     int window = (s % 4 == 3) ? 24 * $urandom_range(20, 8) + $urandom_range(23) : 1000000;
     int tokens = (s % 3 == 1) ? $urandom_range(60, 10) : 65535;
     setup_session(s, s % NUM_ORDER_PORTS, (s / 2) % 2 ? MODE_ABORTABLE : MODE_IMMEDIATE,
-                  window, 5, tokens);
+                  window, 5, tokens, s != BLOCKED_SESSION);
+  end
+  foreach (bucket_sessions[i]) begin
+    int s = bucket_sessions[i];
+    risk_session_t rs = model.risk_sess[s];
+    rs.depth = $urandom_range(6, 2);
+    rs.tokens = rs.depth;
+    rs.refill = $urandom_range(2, 1);
+    rs.interval = $urandom_range(2500, 1200);
+    prog_risk_session(s, rs);
   end
 
   // limit profiles, instrument state and one rule per instrument
   for (int v = 0; v < NUM_VENUES; v++) begin
-    for (int profile = 1; profile < 4; profile++) begin
-      limit_t limit = wide_limit();
-      limit.max_long = $urandom_range(800, 50);
-      limit.max_short = $urandom_range(800, 50);
-      limit.max_qty = $urandom_range(300, 40);
-      limit.max_notional = 64'($urandom_range(5000000, 500000));
-      limit.collar = $urandom_range(3000, 100);
-      prog_limit(v, profile, limit);
-    end
+    for (int profile = 1; profile < 4; profile++) prog_limit(v, profile, random_limit());
     for (int i = 0; i < large_instruments; i++) begin
       risk_instr_t state;
       state.position = $urandom_range(600) - 300;
@@ -348,49 +426,88 @@ task automatic test_large_random();
   for (int slot = 0; slot < slots; slot++) begin
     int venue = slot % NUM_VENUES;
     int kind = $urandom_range(99);
-    int forced = (slot == slots / 4) ? 4 : (slot == slots / 2) ? 5 : (slot == 3 * slots / 4) ? 7 : 0;
+    int forced = 0;
+    if (slot == slots / 5) forced_actions.push_back(8);
+    if (slot == slots / 4) forced_actions.push_back(4);
+    if (slot == slots / 2) forced_actions.push_back(5);
+    if (slot == 3 * slots / 4) forced_actions.push_back(7);
 
-    // kill switches, disabled sessions and closed sessions last a few frames
+    // kill switches, disabled sessions, closed sessions and a lost link last a few frames
     if (undo_slot >= 0 && slot >= undo_slot) begin
       wait_settled(20);
+      avoid_refills(300);
       case (undo_action)
         4: set_kill(0);
         5: rewrite_risk_session(undo_session, model.risk_sess[undo_session].enable, 0);
         6: rewrite_risk_session(undo_session, 1, model.risk_sess[undo_session].kill);
+        8: order_port_up(undo_session);
         default: reopen_session(undo_session);
       endcase
       undo_slot = -1;
       repeat (40) @(posedge core_clk);
     end
 
+    // the blocked session gets its template, and later the log stream stalls for a while
+    if (slot == commit_slot) begin
+      wait_settled(20);
+      model.templates[BLOCKED_SESSION] = model.shadow[BLOCKED_SESSION];
+      commit_template(BLOCKED_SESSION);
+      wait_settled(100);
+    end
+    if (slot == stall_slot) begin
+      wait_settled(100);
+      repeat (200) @(posedge core_clk);
+      model.settle_rooms(1);
+      u_log.stall_percent = 100;
+      log_stalled = 1;
+    end
+    if (log_stalled && slot == stall_slot + 50) begin
+      u_log.stall_percent = 30;
+      log_stalled = 0;
+      repeat (400) @(posedge core_clk);
+    end
+
     // host actions between frames
-    if (kind < 10 || (forced != 0 && undo_slot < 0)) begin
+    if (undo_slot < 0 && forced_actions.size() > 0) forced = forced_actions.pop_front();
+    if (kind < 10 || forced != 0) begin
       int s = $urandom_range(NUM_SESSIONS - 1);
-      int action = (forced != 0 && undo_slot < 0) ? forced : $urandom_range(7);
+      int action = (forced != 0) ? forced : $urandom_range(8);
       if (action >= 4 && undo_slot >= 0) action = 0;
+      if (slot < commit_slot && s == BLOCKED_SESSION && (action <= 1 || action == 7))
+        s = BLOCKED_SESSION + 1;
+      if (action == 8) s = $urandom_range(NUM_ORDER_PORTS - 1);
       if (action >= 4) begin
-        undo_slot = slot + $urandom_range(6, 2);
+        undo_slot = slot + ((forced != 0) ? 10 : $urandom_range(6, 2));
         undo_action = action;
         undo_session = s;
       end
       wait_settled(20);
+      avoid_refills(300);
       host_actions++;
       case (action)
         0, 1: begin
-          int bytes = $urandom_range(180, 1);
-          if (model.host_reserve(s, bytes)) send_host_frame(s, bytes);
+          if (model.host_held[s] && $urandom_range(1)) release_host_hold(s);
+          send_host_frame(s, $urandom_range(180, 1));
         end
         2: adjust_tokens(s, $urandom_range(30));
         3:
-        adjust_instrument(
-            venue, $urandom_range(large_instruments - 1), $urandom_range(2),
-            $urandom_range(800) - 400, $urandom_range(2), 64'($urandom_range(500000)),
-            1'($urandom_range(1)), 10000 + $urandom_range(400) - 200, 1'($urandom_range(1)),
-            8'($urandom_range(3)));
+        if ($urandom_range(3) == 0) begin
+          prog_limit(venue, $urandom_range(3, 1), random_limit());
+        end else begin
+          adjust_instrument(
+              venue, $urandom_range(large_instruments - 1), $urandom_range(2),
+              $urandom_range(800) - 400, $urandom_range(2), 64'($urandom_range(500000)),
+              1'($urandom_range(1)), 10000 + $urandom_range(400) - 200, 1'($urandom_range(1)),
+              8'($urandom_range(3)));
+        end
         4: set_kill(1);
         5: rewrite_risk_session(s, model.risk_sess[s].enable, 1);
         6: rewrite_risk_session(s, 0, model.risk_sess[s].kill);
-        default: send_peer_reset(s);
+        7: send_peer_reset(s);
+        default: begin
+          undo_slot = slot + 12;
+          order_port_down(s, 3000);
+        end
       endcase
       repeat (40) @(posedge core_clk);
       continue;
@@ -414,6 +531,8 @@ task automatic test_large_random();
         venue_seq[venue] += 64'($urandom_range(5, 1));
         gap_packets++;
       end
+      model.settle_rooms(!log_stalled);
+      avoid_refills(kind < 18 ? 300 : 160);
       frame = next_packet(venue, 0, count, body);
       send_frame(2 * venue, frame);
       frames_sent++;
@@ -432,15 +551,19 @@ task automatic test_large_random();
 
   wait_settled(500);
   peer_ack_enable = 1;
+  if (undo_slot >= 0 && undo_action == 8) order_port_up(undo_session);
   for (int s = 0; s < NUM_SESSIONS; s++)
     if (model.session_down[s]) reopen_session(s);
   if (model.global_kill) set_kill(0);
   check_risk_state(large_instruments);
-  cover_rejects('{REJ_GLOBAL_KILL, REJ_SESSION_OFF, REJ_SESSION_KILL, REJ_SESSION_DOWN, REJ_QTY,
-                  REJ_COLLAR, REJ_LONG, REJ_SHORT, REJ_NOTIONAL, REJ_TOKENS, REJ_WINDOW});
+  report_rejects("large_random");
+  cover_rejects('{REJ_GLOBAL_KILL, REJ_SESSION_OFF, REJ_SESSION_KILL, REJ_SESSION_DOWN, REJ_LINK,
+                  REJ_QTY, REJ_COLLAR, REJ_LONG, REJ_SHORT, REJ_NOTIONAL, REJ_TOKENS, REJ_WINDOW,
+                  REJ_QUEUE, REJ_LOG});
+  if (host_frames_refused == 0) tb_error("no host frame was refused");
   if (model.gaps[0] == 0 || model.gaps[1] == 0) tb_error("a venue saw no gap");
-  $display("%0d feed frames, %0d gap packets, %0d host actions", frames_sent, gap_packets,
-           host_actions);
+  $display("%0d feed frames, %0d gap packets, %0d host actions, %0d host frames refused",
+           frames_sent, gap_packets, host_actions, host_frames_refused);
 endtask
 
 // pairs of decisions on one instrument, only the first fits MAX_LONG
@@ -637,6 +760,81 @@ task automatic setup_reset_trading();
   for (int i = 0; i < 16; i++) trade_rule(v, i, i % NUM_SESSIONS, 1'(i / 8), 50);
 endtask
 
+// a feed frame of one trade on a line of a venue, numbered by the test
+function automatic tb_frame single_trade(int venue, int line, int instr);
+  return next_packet(venue, line, 1,
+                     large_trade_message(instr_keys[instr], 10000 + $urandom_range(50),
+                                         $urandom_range(9, 1)));
+endfunction
+
+// The handshakes of an AXI4-Lite write and read and the first beat of a host frame offered in
+// the cycle before edge release_edge must all happen at that edge.
+task automatic check_first_edge(input longint release_edge, input logic [1:0] wresp,
+                                input logic [1:0] rresp, input string what);
+  if (u_axil.aw_edge != release_edge || u_axil.w_edge != release_edge ||
+      u_axil.ar_edge != release_edge || u_txi.first_edge != release_edge)
+    tb_error($sformatf(
+             "%s: first cycle after the reset is edge %0d, AW taken at %0d, W %0d, AR %0d, TX injection %0d",
+             what,
+             release_edge,
+             u_axil.aw_edge,
+             u_axil.w_edge,
+             u_axil.ar_edge,
+             u_txi.first_edge
+             ));
+  if (wresp != 0 || rresp != 0)
+    tb_error($sformatf("%s: bresp %0d rresp %0d after the reset", what, wresp, rresp));
+endtask
+
+// a frame that no parse stage takes, so it goes to the slow path
+function automatic tb_frame slow_path_frame();
+  bytes_t d;
+  repeat (60) d.push_back(8'($urandom));
+  put_be(d, 0, 6, 48'h0200000000fe);
+  put_be(d, 6, 6, 48'h020000000001);
+  put_be(d, 12, 2, 16'h88b5);
+  return make_frame(with_fcs(d));
+endfunction
+
+// After an rx_rst, an AXI4-Lite write, a read of the port's status (no link yet), a session host
+// frame and a frame on every line port are offered in the first core cycle after the reset ends.
+// Line A of each venue gets a trade and line B a slow-path frame, because a copy sent at the same
+// time would race line A to the decision. The frame on the reset port reaches it before lock and
+// is lost, and there a slow-path frame replaces the trade so that the venue's expected number
+// stays where the test restarts it.
+task automatic offer_after_rx_reset(input int port, input int session, input logic [31:0] scratch);
+  logic [1:0] wresp, rresp;
+  logic [31:0] data;
+  longint release_edge;
+  tb_frame frames[NUM_PORTS];
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    frames[2*v] = (port / 2 == v) ? slow_path_frame() : single_trade(v, 0, $urandom_range(15));
+    frames[2*v+1] = slow_path_frame();
+  end
+  for (int o = 0; o < NUM_ORDER_PORTS; o++) frames[NUM_FEED_PORTS+o] = slow_path_frame();
+  frames[port].lost = 1;
+  u_txi.stall_percent = 0;
+  u_axil.max_delay = 0;
+  wait (rx_rst[port] === 1'b0);
+  @(posedge core_clk);
+  release_edge = longint'(core_edge) + 1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    frames[p].send_time = $realtime;
+    send_frame(p, frames[p]);
+  end
+  fork
+    u_axil.write(HOST_SCRATCH, scratch, wresp, 1);
+    u_axil.read(port_addr(8'(port), PCS_RX_STATUS), data, rresp, 1);
+    send_host_frame(session, 40, 1);
+  join
+  check_first_edge(release_edge, wresp, rresp, $sformatf("rx_rst of port %0d", port));
+  if (data[4]) tb_error($sformatf("port %0d reports link in the first cycle after rx_rst", port));
+  reg_expect(HOST_SCRATCH, scratch, "scratch written in the first cycle after rx_rst");
+  u_txi.stall_percent = 20;
+  u_axil.max_delay = 3;
+  for (int p = 0; p < NUM_PORTS; p++) if (p != port) wait_frame_done(frames[p]);
+endtask
+
 // core_rst alone while both venues trade; every interface is offered in the first cycle after it
 task automatic test_large_core_reset();
   logic [1:0] wresp, rresp;
@@ -644,6 +842,7 @@ task automatic test_large_core_reset();
   longint release_edge;
   bytes_t record, raw;
   logic [63:0] header = '0;
+  tb_frame offered[NUM_PORTS];
   start_up();
   setup_reset_trading();
   fork
@@ -660,11 +859,30 @@ task automatic test_large_core_reset();
   core_rst <= 1;
   repeat (30) @(posedge core_clk);
 
-  // a raw host frame on feed port 0, a write and a read, all offered while core_rst is high
+  // The block forgets everything, and so does the scoreboard. Frames on the wire at the reset
+  // are discarded by the RX FIFOs.
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rx_queue[p].delete();
+    tx_frames[p].delete();
+    if (rx_current[p] != null) rx_current[p].lost = 1;
+  end
+  peer_sessions.delete();
+  session_port_base += 100;
+  model = new();
+  restart_scoreboard();
+
+  // A raw host frame on feed port 0, a write, a read and a frame on every line port, all offered
+  // while core_rst is high. The line frames start before the RX FIFOs have restarted, so they are
+  // dropped whole, and the frames sent a little later go to the slow path because every table is
+  // cleared.
   repeat (60) raw.push_back(8'($urandom));
   header[2:0] = 3'd0;
   for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
   foreach (raw[i]) record.push_back(raw[i]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    offered[p] = slow_path_frame();
+    offered[p].lost = 1;
+  end
   u_txi.stall_percent = 0;
   u_axil.max_delay = 0;
   fork
@@ -676,22 +894,21 @@ task automatic test_large_core_reset();
       core_rst <= 0;
       @(posedge core_clk);
       release_edge = longint'(core_edge);
+      time_reset(release_edge);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        offered[p].send_time = $realtime;
+        send_frame(p, offered[p]);
+      end
     end
   join
-  if (u_axil.aw_edge != release_edge || u_axil.w_edge != release_edge ||
-      u_axil.ar_edge != release_edge || u_txi.first_edge != release_edge)
-    tb_error($sformatf(
-             "first cycle after reset is edge %0d: AW %0d, W %0d, AR %0d, TX injection %0d",
-             release_edge,
-             u_axil.aw_edge,
-             u_axil.w_edge,
-             u_axil.ar_edge,
-             u_txi.first_edge
-             ));
-  if (wresp != 0 || rresp != 0) tb_error($sformatf("bresp %0d rresp %0d after reset", wresp, rresp));
+  check_first_edge(release_edge, wresp, rresp, "core_rst");
   reg_expect(HOST_SCRATCH, 32'hc0de0002, "scratch written in the first cycle after reset");
   u_txi.stall_percent = 20;
   u_axil.max_delay = 3;
+  raw_frames_offered = 1;
+  port_host_sent[0] = 1;
+  repeat (100) @(posedge core_clk);
+  for (int p = 0; p < NUM_PORTS; p++) send_frame(p, slow_path_frame());
 
   // The TX monitor relocks only after 64 blocks, so it misses the first raw frame. The port's
   // frame counter shows it left, and a second raw frame is checked on the wire.
@@ -703,26 +920,17 @@ task automatic test_large_core_reset();
   foreach (raw[i]) record.push_back(raw[i]);
   tx_peer[0].delete();
   u_txi.send(record);
+  raw_frames_offered++;
+  port_host_sent[0]++;
   repeat (200) @(posedge core_clk);
   if (tx_peer[0].size() != 1 || !same_frame(tx_peer[0][0].data, raw))
     tb_error($sformatf("feed port 0 sent %0d frames, expected the second raw host frame",
                        tx_peer[0].size()));
-
-  // a fresh start with both venues
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    rx_queue[p].delete();
-    tx_frames[p].delete();
-  end
-  repeat (300) @(posedge core_clk);
+  for (int p = 0; p < NUM_PORTS; p++) tx_frames[p].delete();
   for (int p = 0; p < NUM_PORTS; p++)
     reg_expect(port_addr(8'(p), PCS_RX_STATUS), 32'h1, "lock kept through core_rst", 32'h1);
-  peer_sessions.delete();
-  session_port_base += 100;
-  model = new();
-  u_log.records.delete();
-  u_reject.records.delete();
-  u_event.records.delete();
-  orders_sent = 0;
+
+  // a fresh start with both venues
   wait_init();
   check_tx_frames = 1;
   setup_reset_trading();
@@ -731,9 +939,9 @@ task automatic test_large_core_reset();
   check_risk_state(16);
 endtask
 
-// rx_rst of a feed port while both venues trade, with a frame offered as it ends
+// rx_rst of a feed port while both venues trade, with every interface offered as it ends
 task automatic test_large_feed_reset();
-  tb_frame long_frame, lost, frame;
+  tb_frame long_frame;
   bytes_t body;
   logic [31:0] cuts;
   start_up();
@@ -754,33 +962,29 @@ task automatic test_large_feed_reset();
   rx_rst_cycles[2] = 8;
   wait (rx_rst[2] === 1'b1);
   model.rx_frame_cut(long_frame);
-
-  // a frame offered at release reaches the wire before lock and is lost
-  body.delete();
-  body = large_trade_message(instr_keys[3], 10000, 1);
-  lost = large_feed_frame(0, venue_seq[1], 1, body);
-  lost.lost = 1;
-  wait (rx_rst[2] === 1'b0);
-  send_frame(2, lost);
+  burst_stop = 1;
+  offer_after_rx_reset(2, 0, 32'hc0de0003);
   poll(port_addr(2, PCS_RX_STATUS), 32'h10, 32'h10, 300, "port 2 link after rx_rst");
   wait_settled(200);
 
-  // the host restarts venue 1 after the cut packet
+  // the host restarts venue 1 after the cut packet and the lost frame
   feed_start(1, venue_seq[1]);
   trade_burst(20, 16);
   wait_settled(300);
   reg_read(port_addr(2, MAC_RX_CUT), cuts);
   if (cuts != 1) tb_error($sformatf("%0d frames cut on port 2, expected 1", cuts));
   check_risk_state(16);
+
+  // The cut packet shows a number of messages that depends on when the reset lands, so feed
+  // counters and events are not compared. Slow-path frames and reject records are.
+  check_rejects();
+  check_slow_path();
   finish_counters = 0;
 endtask
 
 // rx_rst of order port 1 takes its link down, so its sessions are rejected with REJ_LINK
 task automatic test_large_order_reset();
   int port = NUM_FEED_PORTS + 1;
-  logic [31:0] data;
-  logic [1:0] resp;
-  longint release_edge;
   start_up();
   setup_reset_trading();
   trade_burst(10, 16);
@@ -790,19 +994,10 @@ task automatic test_large_order_reset();
   wait (rx_rst[port] === 1'b1);
   repeat (50) @(posedge core_clk);
   model.port_down[1] = 1;
+  port_impaired[port] = 1;
   trade_burst(12, 16);
-  wait (rx_rst[port] === 1'b0);
-
-  // a read of the port offered in the first cycle after the reset
-  u_axil.max_delay = 0;
-  @(posedge core_clk);
-  release_edge = longint'(core_edge) + 1;
-  u_axil.read(port_addr(8'(port), PCS_RX_STATUS), data, resp, 1);
-  if (u_axil.ar_edge != release_edge)
-    tb_error($sformatf("status read taken at edge %0d, offered at %0d", u_axil.ar_edge,
-                       release_edge));
-  if (data[4]) tb_error("order port 1 reports link right after rx_rst");
-  u_axil.max_delay = 3;
+  wait_settled(100);
+  offer_after_rx_reset(port, 0, 32'hc0de0004);
   poll(port_addr(8'(port), PCS_RX_STATUS), 32'h10, 32'h10, 300, "order port 1 link after rx_rst");
   repeat (20) @(posedge core_clk);
   model.port_down[1] = 0;
@@ -812,108 +1007,198 @@ task automatic test_large_order_reset();
   check_risk_state(16);
 endtask
 
-// Token bucket, window and kill switch while both venues trigger on shared sessions at once.
-// Order ids across venues then depend on cycles, so outcomes are checked by count and bound.
+// One trade on each venue at nearly the same time. The frames skip the model
+// until both have ended and then reach it in decision order, venue 0 first in a tie. Returns 0
+// when venue 1 decided later, 1 in the same cycle and 2 earlier.
+task automatic venue_pair(input int instr0, input int instr1, input int port0, input int port1,
+                          output int outcome);
+  tb_frame first = next_packet(0, port0 % 2, 1,
+                               large_trade_message(instr_keys[instr0], 10000, 1 + instr0 % 5));
+  tb_frame second = next_packet(1, port1 % 2, 1,
+                                large_trade_message(instr_keys[instr1], 10000, 1 + instr1 % 5));
+  longint edge0, edge1;
+  int index = 54 + 14;
+  first.lost = 1;
+  second.lost = 1;
+  second.send_time = $realtime + real'($urandom_range(2 * 3103));
+  send_frame(port0, first);
+  send_frame(port1, second);
+  wait_frame_done(first);
+  wait_frame_done(second);
+  edge0 = edge_after(first.byte_time[index]);
+  edge1 = edge_after(second.byte_time[index]);
+  outcome = (edge1 > edge0) ? 0 : (edge1 == edge0) ? 1 : 2;
+  if (edge0 <= edge1) begin
+    model.rx_frame(first);
+    model.rx_frame(second);
+  end else begin
+    model.rx_frame(second);
+    model.rx_frame(first);
+  end
+endtask
+
+// a line of each venue, the pair whose rx_clk phases are closest
+task automatic closest_lines(output int port0, output int port1);
+  measure_phases();
+  port0 = 0;
+  port1 = 2;
+  for (int a = 0; a < 2; a++)
+  for (int b = 2; b < 4; b++)
+  if (phase_distance(a, b) < phase_distance(port0, port1)) begin
+    port0 = a;
+    port1 = b;
+  end
+endtask
+
+// The token bucket, the send window and the kill switch are reached while both venues trigger on
+// the same sessions. Session 0 refills 2 tokens every 400 cycles up to 3, session 1 has a window
+// of nine orders and no acknowledgement, and the kill switch is set between two pairs.
 task automatic test_large_limits();
-  logic [31:0] accepted, decisions0, decisions1, tokens_rej, window_rej, kill_rej, total;
-  logic [255:0] entry;
   risk_session_t rs;
-  int depth = 3, refill = 2, interval = 399;
   int rounds = 80;
-  longint first_edge, last_edge;
   int window_orders = 9;
+  int port0, port1;
+  int outcome[3] = '{0, 0, 0};
+  int result;
   start_up();
   peer_ack_enable = 0;
+  model.check_window = 1;
   setup_large(8);
-  check_tx_frames = 0;
   setup_session(0, 0, MODE_IMMEDIATE);
-  setup_session(1, 1, MODE_IMMEDIATE, 24 * window_orders + 10, 5);
+  setup_session(1, 1, MODE_ABORTABLE, 24 * window_orders + 10, 0);
   rs = model.risk_sess[0];
-  rs.depth = depth;
-  rs.refill = refill;
-  rs.interval = interval;
-  rs.tokens = depth;
+  rs.depth = 3;
+  rs.refill = 2;
+  rs.interval = 399;
+  rs.tokens = 3;
   prog_risk_session(0, rs);
   for (int v = 0; v < NUM_VENUES; v++)
-  for (int i = 0; i < 8; i++) trade_rule(v, i, i % 2, SIDE_BUY, 1);
+  for (int i = 0; i < 8; i++) trade_rule(v, i, i % 2, SIDE_BUY, 1 + i % 5);
+  closest_lines(port0, port1);
 
-  // both venues at once, one trade for each session in every frame
-  first_edge = longint'(core_edge);
+  // both venues on the bucket session in even rounds and on the window session in odd ones
   for (int n = 0; n < rounds; n++) begin
-    for (int v = 0; v < NUM_VENUES; v++) begin
-      bytes_t body = large_trade_message(instr_keys[(2 * n) % 8], 10000, 1);
-      bytes_t second = large_trade_message(instr_keys[(2 * n + 1) % 8], 10000, 1);
-      foreach (second[b]) body.push_back(second[b]);
-      send_frame(2 * v, next_packet(v, 0, 2, body));
-    end
-    repeat (100) @(posedge core_clk);
+    avoid_refills(200);
+    venue_pair((2 * n + n % 2) % 8, (2 * n + 2 + n % 2) % 8, port0, port1, result);
+    outcome[result]++;
+    repeat ($urandom_range(60, 20)) @(posedge core_clk);
   end
-  wait_quiet(400);
-  last_edge = longint'(core_edge);
-  reg_read(RISK_ACCEPTED, accepted);
-  reg_read(RISK_REJECTS_TOKENS, tokens_rej);
-  reg_read(RISK_REJECTS_WINDOW, window_rej);
-  reg_read(venue_addr(0, TRIG_DECISIONS), decisions0);
-  reg_read(venue_addr(1, TRIG_DECISIONS), decisions1);
-  if (decisions0 != 2 * rounds || decisions1 != 2 * rounds)
-    tb_error($sformatf("decisions %0d and %0d, expected %0d each", decisions0, decisions1,
-                       2 * rounds));
-  if (window_rej != 2 * rounds - window_orders)
-    tb_error($sformatf("%0d window rejects, the window fits %0d of %0d orders", window_rej,
-                       window_orders, 2 * rounds));
-  begin
-    longint refills = (last_edge - first_edge) / (interval + 1) + 1;
-    longint bucket_orders = longint'(accepted) - window_orders;
-    if (bucket_orders > depth + refill * refills || bucket_orders < depth + refill * (refills - 3))
-      tb_error($sformatf(
-               "%0d orders on the bucket session over %0d refills of %0d, depth %0d",
-               bucket_orders,
-               refills,
-               refill,
-               depth
-               ));
-    if (tokens_rej + bucket_orders != 2 * rounds)
-      tb_error($sformatf("%0d token rejects and %0d orders for %0d decisions", tokens_rej,
-                         bucket_orders, 2 * rounds));
-    $display("bucket session: %0d orders, %0d token rejects over %0d cycles", bucket_orders,
-             tokens_rej, last_edge - first_edge);
-  end
+  wait_settled(200);
 
-  // the kill switch lands in the middle of traffic from both venues
+  // the kill switch comes between two pairs and is cleared four pairs later
+  rs = model.risk_sess[0];
   rs.depth = 65535;
   rs.refill = 0;
   rs.tokens = 65535;
   prog_risk_session(0, rs);
-  fork
-    for (int n = 0; n < 20; n++) begin
-      for (int v = 0; v < NUM_VENUES; v++)
-        send_frame(2 * v, next_packet(v, 0, 1, large_trade_message(instr_keys[2 * (n % 4)], 10000, 1)));
-      repeat (90) @(posedge core_clk);
-    end
-    begin
-      repeat (900) @(posedge core_clk);
-      reg_write(RISK_CTRL, 1);
-    end
-  join
-  wait_quiet(400);
-  reg_read(RISK_REJECTS_GLOBAL_KILL, kill_rej);
-  reg_read(RISK_ACCEPTED, total);
-  if (kill_rej == 0 || total == accepted)
-    tb_error($sformatf("kill switch: %0d kill rejects, %0d orders after the bucket phase",
-                       kill_rej, total - accepted));
-  if (kill_rej + (total - accepted) != 40)
-    tb_error($sformatf("%0d kill rejects and %0d orders for 40 decisions", kill_rej,
-                       total - accepted));
-  $display("kill phase: %0d orders, %0d kill rejects", total - accepted, kill_rej);
-  reg_write(RISK_CTRL, 0);
-  repeat (400) @(posedge core_clk);
-  for (int s = 0; s < 2; s++) begin
-    tbl_read(TBL_RISK_SESSION, s, entry);
-    if (entry[115:96] != 0) tb_error($sformatf("session %0d holds %0d pending bytes", s, entry[115:96]));
+  for (int n = 0; n < 24; n++) begin
+    if (n == 10) set_kill(1);
+    if (n == 14) set_kill(0);
+    venue_pair((2 * n) % 8, (2 * n + 4) % 8, port0, port1, result);
+    outcome[result]++;
+    repeat (30) @(posedge core_clk);
   end
-  finish_orders = 0;
-  finish_counters = 0;
-  finish_log = 0;
+  wait_settled(300);
+  $display("venue 1 trigger later %0d, same cycle %0d, earlier %0d", outcome[0], outcome[1],
+           outcome[2]);
+  report_rejects("large_limits");
+  if (outcome[1] == 0) tb_error("no pair decided in one cycle");
+  cover_rejects('{REJ_TOKENS, REJ_WINDOW, REJ_GLOBAL_KILL});
+  if (model.risk_sess[1].tokens != 65535 - window_orders)
+    tb_error($sformatf("the window session took %0d orders, its window fits %0d",
+                       65535 - model.risk_sess[1].tokens, window_orders));
+  check_risk_state(8);
+endtask
+
+// The host writes H1 (200 bytes) and then H2 (100 bytes) for a session with 150 bytes of peer
+// window, 24 of them taken by an order. H1 is refused, and H2, which would fit, is refused while
+// the hold stands. Once the exchange has opened its window the host releases the session and
+// sends H1 and H2 again, and both leave in that order.
+task automatic send_peer_ack(input int session, input logic [31:0] ack, input logic [15:0] window);
+  session_t sess = model.sessions[session];
+  bytes_t d;
+  logic [31:0] pseudo;
+  tb_frame frame;
+  repeat (54) d.push_back(8'h00);
+  for (int i = 0; i < 6; i++) begin
+    d[i]   = model.templates[session].frame[6+i];
+    d[6+i] = model.templates[session].frame[i];
+  end
+  put_be(d, 12, 2, 16'h0800);
+  d[14] = 8'h45;
+  put_be(d, 16, 2, 40);
+  d[22] = 8'd64;
+  d[23] = 8'd6;
+  put_be(d, 26, 4, sess.remote_ip);
+  put_be(d, 30, 4, sess.local_ip);
+  put_be(d, 24, 2, 64'(~ones_sum(d, 14, 20)));
+  put_be(d, 34, 2, sess.remote_port);
+  put_be(d, 36, 2, sess.local_port);
+  put_be(d, 38, 4, 64'($urandom));
+  put_be(d, 42, 4, ack);
+  d[46] = 8'h50;
+  d[47] = 8'h10;
+  put_be(d, 48, 2, window);
+  pseudo = 32'(ones_sum(d, 26, 8)) + 32'd6 + 32'd20;
+  put_be(d, 50, 2, 64'(~ones_sum(d, 34, 20, pseudo)));
+  while (d.size() < 60) d.push_back(8'h00);
+  frame = make_frame(with_fcs(d));
+  send_frame(NUM_FEED_PORTS + sess.port, frame);
+  wait_frame_done(frame);
+  repeat (20) @(posedge core_clk);
+endtask
+
+task automatic test_large_host_refusal();
+  bytes_t first, second;
+  logic [31:0] ack;
+  int window = 1000;
+  start_up();
+  peer_ack_enable = 0;
+  model.check_window = 1;
+  setup_large(8);
+  setup_session(0, 0, MODE_IMMEDIATE, 150, 0);
+  setup_session(1, 1, MODE_IMMEDIATE, 150, 0);
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < 8; i++) trade_rule(v, i, i % 2, SIDE_BUY, 5);
+
+  // an order takes 24 bytes of the window of session 0
+  send_frame(0, single_trade(0, 0, 0));
+  wait_settled(100);
+
+  // H1 does not fit and holds the session, so H2 is refused for the same reason
+  first = make_host_frame(0, 200);
+  second = make_host_frame(0, 100);
+  send_host_bytes(0, first);
+  repeat (300) @(posedge core_clk);
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held after H1");
+  send_host_bytes(0, second);
+  repeat (300) @(posedge core_clk);
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held after H2");
+  if (host_frames_refused != 2)
+    tb_error($sformatf("the model refuses %0d host frames, the case needs 2", host_frames_refused));
+
+  // the other session is not held, and decisions of the held one are checked as usual
+  send_host_frame(1, 100);
+  send_frame(2, single_trade(1, 0, 2));
+  wait_settled(200);
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held before the release");
+
+  // the exchange acknowledges both orders and opens its window, then the host releases
+  ack = model.snd_nxt[0];
+  send_peer_ack(0, ack, 16'(window));
+  model.window_used[0] -= longint'(ack - model.sessions[0].iss);
+  model.sessions[0].peer_wnd = window;
+  foreach (peer_sessions[i])
+  if (peer_sessions[i].local_port == model.sessions[0].local_port)
+    peer_sessions[i].right_edge = ack + window;
+  release_host_hold(0);
+  reg_expect(RISK_HOST_HOLD, 32'h0, "sessions held after the release");
+  send_host_bytes(0, first);
+  send_host_bytes(0, second);
+  wait_settled(300);
+  reg_expect(RISK_HOST_HOLD, 32'h0, "sessions held after H1 and H2 were sent again");
+  if (host_sent != 3) tb_error($sformatf("%0d host frames sent, expected 3", host_sent));
+  check_risk_state(8);
 endtask
 
 // latency of the large build at 10G, feed and order RX clocks at +-100 ppm
@@ -944,7 +1229,7 @@ endtask
 // One process per test keeps each generated coroutine small enough for the C++ compiler.
 string large_names[] = '{"large_random", "large_same_instrument", "large_two_venues",
                          "large_core_reset", "large_feed_reset", "large_order_reset",
-                         "large_limits", "large_latency_10g"};
+                         "large_limits", "large_latency_10g", "large_host_refusal"};
 int large_selected = -1;
 bit large_done;
 
@@ -1003,6 +1288,12 @@ end
 initial begin
   wait (large_selected == 7);
   test_large_latency();
+  large_done = 1;
+end
+
+initial begin
+  wait (large_selected == 8);
+  test_large_host_refusal();
   large_done = 1;
 end
 

@@ -177,6 +177,17 @@ broke it.
   the frames as they leave, apart from the model. A core reset restarts the check, because the
   host then programs new initial sequence numbers.
 
+The abortable-mode tests add these checks to the end of every test, apart from the scoreboard:
+
+* After the run every frame with a valid FCS on an order port is matched to its order by session,
+  length and token, and no abortable order whose trigger failed may be among them.
+* An immediate order whose trigger failed and whose frame left whole has a TXS_UNCONFIRMED
+  status record.
+* The TX monitor runs the receive state machine of IEEE 802.3 clause 49 on every port. A start
+  block that follows an error block is refused and its frame is lost, and a lost frame with a
+  valid FCS fails the test, naming the log status of its order.
+* PENDING_ABORTS of every order port reads zero.
+
 ``dv/scripts/check_tx.py`` reads every frame with tshark with FCS, IPv4 and TCP checksum
 validation on, checks the FCS again with Python's ``zlib.crc32``, and checks TCP sequence
 continuity per session. Frames in the aborted pcaps must fail the FCS check. It exits nonzero on
@@ -315,7 +326,7 @@ Tests
        random limits and limit rewrites, token counts and two refilling buckets, small windows,
        host frames that the window or the hold refuses, host adjustments, kill switches,
        disabled sessions, exchange resets and a lost order port link. One session has no
-       template for the first third of the test, so its queue fills, and the log stream stalls
+       template for the first fifth of the test, so its queue fills, and the log stream stalls
        for 50 frame slots, so the log room runs out. The model predicts every order, reject, event,
        host frame, sequence number, counter and the risk state read back, and every reject
        reason but REJ_NO_STATE must occur.
@@ -354,6 +365,44 @@ Tests
        another session's host frame and the held session's orders go on. After an acknowledgement
        opens the window the host writes RISK_HOST_RELEASE and sends H1 and H2 again, and they
        leave in that order.
+   * - ``abort_release``
+     - large
+     - The abortable release against the formula of the order port part at the four pairings of
+       trigger and order port rate, for triggers early, in the middle and at the end of 122-byte
+       and 1,500-byte frames, with an 84-byte template whose last FCS byte ends a data block. The
+       arrival cycle is taken from an immediate order on the other order port triggered by the
+       message before, and the start must fall within the TX gearbox wait, one cycle of clock
+       crossing each way and two cycles of rx_bytes latency above the specified 5. The same frames
+       with a bad FCS must not leave with a valid FCS, and at a 10G order port the early and
+       middle 1,500-byte cases must be aborted on the wire.
+   * - ``abort_gearbox``
+     - large
+     - A bad FCS whose verdict arrives while an abortable order's last FCS block waits in the
+       gearbox, at 10G and 25G, with templates of 80 to 87 bytes (last FCS block T0 to T7) and an
+       order of the same session, triggered on venue 1, queued behind. The error block must
+       replace block floor((max(L, 60) + 11) / 8), a T0 block must follow when that block was a
+       data block, at least one idle block must come before the next start, and the order behind
+       must arrive whole with the sequence number of the aborted frame.
+   * - ``abort_mode_switch``
+     - large
+     - The host flips a session between immediate and abortable between two triggers of one
+       failed 1,500-byte frame, both ways at 10G and 25G. Each order keeps the mode it was
+       accepted with.
+   * - ``abort_mixed``
+     - large
+     - An abortable order of one session waits for its release while immediate orders of another
+       session leave the same order port, 40 at 10G and 40 at 25G, within 28 and 24 cycles and a
+       spread of 3.
+   * - ``abort_cut``
+     - large
+     - Lock loss and rx_rst on the trigger port in mid-frame, with an immediate order already on
+       the wire and with an abortable order still waiting. The immediate order leaves whole with
+       TXS_UNCONFIRMED or is aborted, and the abortable one is dropped with TXS_ABORTED.
+   * - ``abort_monitor``
+     - large
+     - A hand-made block stream forced onto a feed port's TX word. The monitor must take whole
+       frames, place the error block of an aborted frame, and lose the frame whose start block
+       follows an error block directly.
    * - ``large_latency_10g_500``
      - large
      - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs
@@ -366,8 +415,8 @@ count. The 1,500-byte test runs 2,000 frames in CI, and ``make test-long`` runs
 Not yet checked
 ~~~~~~~~~~~~~~~
 
-* 25G order ports and the abortable release by verdict prediction, which are tested in the
-  unit testbenches only.
+* The abortable release is checked within the allowances of ``abort_release``, not to the
+  cycle, because the arrival cycle and rx_bytes are not visible at the ports.
 * Token refills are predicted only where no decision, table access or token read comes within
   a margin of a refill, because the testbench knows the result cycle of a session table write
   only to within a few cycles. Window rejects are predicted only while the peer does not

@@ -664,10 +664,21 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
 
   $display("orders sent %0d, host frames sent %0d, orders accepted %0d, rejects %0d", orders_sent,
            host_sent, model.all_orders.size(), model.rejects.size());
+  report_rejects();
   if (error_count == 0) $display("TEST PASSED");
   else $display("TEST FAILED (%0d errors)", error_count);
   $finish;
 endtask
+
+function automatic void report_rejects();
+  string line = "";
+  for (int reason = 1; reason <= 15; reason++) begin
+    dzh_reject_e code = dzh_reject_e'(reason);
+    if (model.reject_count[reason] != 0)
+      line = {line, $sformatf(" %s=%0d", code.name(), model.reject_count[reason])};
+  end
+  $display("rejects by reason:%s", line);
+endfunction
 
 task automatic report_latency(input int limit, input int spread_limit, input int expected_count);
   longint low = 64'h7fffffffffffffff, high = 0;
@@ -913,22 +924,32 @@ function automatic void check_abortable();
   end
 endfunction
 
-// host writes of instrument risk state, each placed after the orders accepted before it
+// host writes of instrument risk state and limit profiles, each placed after the orders accepted
+// before it
 int risk_item_key[$];
 int risk_item_after[$];
+bit risk_item_limit[$];
 logic [255:0] risk_item_entry[$];
 
-task automatic note_risk_item(input int key, input logic [255:0] entry);
+task automatic note_risk_item(input int key, input logic [255:0] entry, input bit limit = 0);
   logic [31:0] next_id;
   reg_read(RISK_ORDER_ID, next_id);
   risk_item_key.push_back(key);
   risk_item_after.push_back(int'(next_id));
+  risk_item_limit.push_back(limit);
   risk_item_entry.push_back(entry);
 endtask
 
-function automatic void apply_risk_item(ref risk_instr_t state[int], input int item);
+function automatic void apply_risk_item(ref risk_instr_t state[int], ref limit_t limits[int],
+                                        ref bit touched[int], input int item);
   int k = risk_item_key[item];
   logic [255:0] entry = risk_item_entry[item];
+  if (risk_item_limit[item]) begin
+    limits[k] = '{max_long: entry[31:0], max_short: entry[63:32], max_qty: entry[95:64],
+                  max_notional: entry[159:96], collar: entry[191:160]};
+    return;
+  end
+  touched[k] = 1;
   if (!state.exists(k)) state[k] = '{default: 0};
   if (entry[137:136] == 1) state[k].position = entry[31:0];
   else if (entry[137:136] == 2) state[k].position += $signed(entry[31:0]);
@@ -949,6 +970,7 @@ endfunction
 // order, each order within the limits the running state allows. The orders come from the log.
 task automatic check_risk_replay();
   risk_instr_t state[int];
+  limit_t limits[int];
   bit touched[int];
   bytes_t copies[int];
   int item = 0;
@@ -969,12 +991,12 @@ task automatic check_risk_replay();
     logic [64:0] notional;
     limit_t limit;
     while (item < risk_item_key.size() && risk_item_after[item] <= id) begin
-      apply_risk_item(state, item);
-      touched[risk_item_key[item]] = 1;
+      apply_risk_item(state, limits, touched, item);
       item++;
     end
     if (!state.exists(k)) state[k] = '{default: 0};
-    limit = model.get_limit(venue, state[k].profile);
+    if (limits.exists(venue * 256 + state[k].profile)) limit = limits[venue*256+state[k].profile];
+    else limit = '{default: 0};
     position = (side == SIDE_BUY) ? $signed(34'(state[k].position)) + $signed({2'b0, qty}) :
         $signed(34'(state[k].position)) - $signed({2'b0, qty});
     magnitude = price[31] ? 32'(-price) : 32'(price);
@@ -997,10 +1019,7 @@ task automatic check_risk_replay();
     state[k].notional = notional[63:0];
     touched[k] = 1;
   end
-  for (; item < risk_item_key.size(); item++) begin
-    apply_risk_item(state, item);
-    touched[risk_item_key[item]] = 1;
-  end
+  for (; item < risk_item_key.size(); item++) apply_risk_item(state, limits, touched, item);
   foreach (touched[k]) begin
     logic [255:0] entry;
     int v = k / 16384;
@@ -1134,6 +1153,7 @@ function automatic void restart_scoreboard();
   foreach (wire_started[s]) wire_started[s] = 0;
   risk_item_key.delete();
   risk_item_after.delete();
+  risk_item_limit.delete();
   risk_item_entry.delete();
   left_session.delete();
   left_token.delete();

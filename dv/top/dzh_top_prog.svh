@@ -352,6 +352,7 @@ task automatic prog_limit(input int venue, input int profile, input limit_t limi
   entry[191:160] = limit.collar;
   model.limits[venue][profile] = limit;
   tbl_write(TBL_LIMIT, venue * 256 + profile, entry);
+  note_risk_item(venue * 256 + profile, entry, 1);
 endtask
 
 task automatic prog_risk_instr(input int venue, input int instr, input risk_instr_t state);

@@ -143,6 +143,7 @@ task automatic adjust_instrument(input int venue, input int instr, input int pos
   entry[140] = ref_set;
   entry[141] = profile_set;
   tbl_write(TBL_RISK_ADJUST, venue * 16384 + instr, entry);
+  note_risk_item(venue * 16384 + instr, entry);
   model.adjust_instr(venue, instr, pos_op, position, notional_op, notional, ref_set, ref_px,
                      profile_set, profile);
 endtask
@@ -292,16 +293,6 @@ task automatic reopen_session(input int session);
   end
 endtask
 
-task automatic report_rejects(input string name);
-  string line = "";
-  for (int reason = 1; reason <= 15; reason++) begin
-    dzh_reject_e code = dzh_reject_e'(reason);
-    if (model.reject_count[reason] != 0)
-      line = {line, $sformatf(" %s=%0d", code.name(), model.reject_count[reason])};
-  end
-  $display("%s rejects:%s", name, line);
-endtask
-
 task automatic cover_rejects(input int reasons[$]);
   foreach (reasons[i])
   if (model.reject_count[reasons[i]] == 0)
@@ -377,7 +368,7 @@ task automatic test_large_random();
   int forced_actions[$];
   start_up();
   if (!$value$plusargs("slots=%d", slots)) slots = 500;
-  commit_slot = slots / 3;
+  commit_slot = slots / 5;
   stall_slot = 2 * slots / 3;
   peer_ack_enable = 0;
   model.check_window = 1;
@@ -448,8 +439,16 @@ task automatic test_large_random();
     end
 
     // the blocked session gets its template, and later the log stream stalls for a while
+    // The trigger of a queued order must still be among the last 64 verdicts of its port when
+    // the order starts, or the order is aborted on the wire.
     if (slot == commit_slot) begin
       wait_settled(20);
+      foreach (model.orders[BLOCKED_SESSION][i]) begin
+        ref_order order = model.orders[BLOCKED_SESSION][i];
+        if (model.frame_ids[order.trig_port] - 1 - order.trig_frame > 60)
+          tb_error($sformatf("order %0d waited for its template past the verdict history",
+                             order.order_id));
+      end
       model.templates[BLOCKED_SESSION] = model.shadow[BLOCKED_SESSION];
       commit_template(BLOCKED_SESSION);
       wait_settled(100);
@@ -556,7 +555,6 @@ task automatic test_large_random();
     if (model.session_down[s]) reopen_session(s);
   if (model.global_kill) set_kill(0);
   check_risk_state(large_instruments);
-  report_rejects("large_random");
   cover_rejects('{REJ_GLOBAL_KILL, REJ_SESSION_OFF, REJ_SESSION_KILL, REJ_SESSION_DOWN, REJ_LINK,
                   REJ_QTY, REJ_COLLAR, REJ_LONG, REJ_SHORT, REJ_NOTIONAL, REJ_TOKENS, REJ_WINDOW,
                   REJ_QUEUE, REJ_LOG});
@@ -1101,7 +1099,6 @@ task automatic test_large_limits();
   wait_settled(300);
   $display("venue 1 trigger later %0d, same cycle %0d, earlier %0d", outcome[0], outcome[1],
            outcome[2]);
-  report_rejects("large_limits");
   if (outcome[1] == 0) tb_error("no pair decided in one cycle");
   cover_rejects('{REJ_TOKENS, REJ_WINDOW, REJ_GLOBAL_KILL});
   if (model.risk_sess[1].tokens != 65535 - window_orders)

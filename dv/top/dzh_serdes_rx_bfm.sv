@@ -50,6 +50,18 @@ module dzh_serdes_rx_bfm
     end
   end
 
+  // A frame with align_byte set waits in idle until that byte's last bit falls on bit
+  // align_bit of its word. The start block being built begins at gearbox_bits, and bit 0 of
+  // the gearbox is bit 0 of the next word, so the position holds at any fixed word width.
+  function automatic bit aligned();
+    tb_frame candidate = rx_queue[PORT][0];
+    longint c, bit_pos;
+    if (candidate.align_byte < 0) return 1;
+    c = char_pos + 8 + candidate.align_byte;
+    bit_pos = gearbox_bits + 66 * (c / 8 - char_pos / 8) + 2 + 8 * (c % 8) + 7;
+    return bit_pos % word_bits(PORT) == candidate.align_bit;
+  endfunction
+
   function automatic void next_char(output bit ctrl, output byte unsigned value, output int index);
     index = -1;
     if (frame != null) begin
@@ -84,7 +96,7 @@ module dzh_serdes_rx_bfm
       frame_pos++;
       rx_current_pos[PORT] = frame_pos;
     end else if (char_pos % 4 == 0 && char_pos >= next_start && rx_queue[PORT].size() > 0 &&
-                 $realtime >= rx_queue[PORT][0].send_time && rst == 0) begin
+                 $realtime >= rx_queue[PORT][0].send_time && rst == 0 && aligned()) begin
       frame = rx_queue[PORT].pop_front();
       frame_pos = 1;
       rx_current[PORT] = frame;

@@ -22,6 +22,8 @@ package dzh_tb_pkg;
     int      port;
     int      id;
     realtime send_time;
+    int      align_byte        = -1;
+    int      align_bit         = -1;
     int      mark              = -1;
     realtime mark_time;
     realtime byte_time    [$];

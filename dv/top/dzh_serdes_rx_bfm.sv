@@ -27,6 +27,7 @@ module dzh_serdes_rx_bfm
   tb_frame         sof_frames   [$];
 
   realtime         period;
+  tb_frame         ended;
 
   initial begin
     clk = 0;
@@ -60,6 +61,12 @@ module dzh_serdes_rx_bfm
     c = char_pos + 8 + candidate.align_byte;
     bit_pos = gearbox_bits + 66 * (c / 8 - char_pos / 8) + 2 + 8 * (c % 8) + 7;
     return bit_pos % word_bits(PORT) == candidate.align_bit;
+  endfunction
+
+  // core_clk rises at CORE_HALF + k x CORE_PERIOD, so the first rising edge after a time is known
+  // before the edge has happened
+  function automatic longint core_edge_after(realtime sample);
+    return longint'($floor((sample - CORE_HALF) / CORE_PERIOD)) + 1;
   endfunction
 
   function automatic void next_char(output bit ctrl, output byte unsigned value, output int index);
@@ -250,19 +257,28 @@ module dzh_serdes_rx_bfm
     gearbox_bits -= width;
 
     // the word is sampled at the next rx_clk edge
+    ended = null;
     while (byte_bits.size() > 0 && byte_bits[0] < width) begin
       automatic tb_frame owner = byte_frames.pop_front();
       void'(byte_bits.pop_front());
       owner.byte_time.push_back($realtime + period);
+      if (owner.byte_time.size() == owner.data.size()) ended = owner;
     end
     for (int i = 0; i < byte_bits.size(); i++) byte_bits[i] -= width;
 
-    // the start mark leaves the FIFO two core edges after the first core edge past edge e + 2
+    // The start mark leaves the FIFO two core edges after the first core edge past edge e + 2.
+    // At 25G it leaves one cycle later when its word also ends the frame before, which the
+    // reader splits, and one more when the word before it becomes visible at the same core
+    // edge, because an entry that starts a frame is never merged.
     while (sof_bits.size() > 0 && sof_bits[0] < width) begin
       automatic tb_frame owner = sof_frames.pop_front();
+      automatic realtime visible = $realtime + 3.0 * period;
       void'(sof_bits.pop_front());
       owner.sof_time = $realtime + period;
-      owner.sof_late = $realtime + 3.0 * period;
+      owner.sof_late = visible;
+      if (rate_25g[PORT] && ended != null && ended != owner) owner.sof_late += CORE_PERIOD;
+      if (rate_25g[PORT] && core_edge_after(visible - period) == core_edge_after(visible))
+        owner.sof_late += CORE_PERIOD;
     end
     for (int i = 0; i < sof_bits.size(); i++) sof_bits[i] -= width;
   end

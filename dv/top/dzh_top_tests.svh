@@ -883,7 +883,7 @@ initial begin
     "host_race": test_host_race();
     "core_reset": test_core_reset();
     "large25_main", "large25_latency", "large25_split_word", "large25_line_rate",
-    "large25_host_frames":
+    "large25_host_frames", "large25_backlog":
     run_25g_test(test_name);
     "rx_reset": test_rx_reset();
     "line_rate_64": test_line_rate("line_rate_64.pcap");

@@ -357,6 +357,86 @@ task automatic test_25g_split_word();
   end
 endtask
 
+// Frame B starts five characters after frame A ends, so one 25G word can hold the end of A and
+// the start of B. The reader splits that word, and every later word of B waits one cycle behind
+// it, which is the backlog term of the latency budget.
+task automatic test_25g_backlog();
+  int frames;
+  start_up();
+  read_pairs("f25o10,f25o25");
+  if (!$value$plusargs("frames=%d", frames)) frames = 120;
+  for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = (p % 2 == 0) ? 100.0 : -100.0;
+  set_rates(pair_feed[0], pair_order[0]);
+  setup_venue0(8, 1);
+  for (int i = 0; i < 8; i++) begin
+    rule_t rule = empty_rule();
+    rule.enable = 1;
+    rule.type_mask = 32'h1 << 3;
+    rule.session = 0;
+    rule.side = 1'(i % 2);
+    rule.price_src = 8;
+    rule.qty = 1;
+    prog_rule(0, i, rule);
+  end
+  venue_seq[0] = 64'd1;
+  rx_ipg[0] = 5;
+
+  foreach (pair_feed[k]) begin
+    int seen[2] = '{0, 0};
+    longint low[2] = '{64'h7fffffffffffffff, 64'h7fffffffffffffff};
+    longint high[2] = '{0, 0};
+    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (!feed_25g) tb_error("the backlog needs the feed port at 25G");
+    latency.delete();
+
+    // A's length is 3 modulo 4, so its terminate falls in lane 3 or 7 and B starts 5 later
+    for (int n = 0; n < frames; n++) begin
+      bytes_t body, trade;
+      int count = 1;
+      int shared;
+      tb_frame first, second;
+      first = next_packet(0, 0, 1, large_filler_message(4 * $urandom_range(40, 6) + 1));
+      for (int f = 0; f < n % 3; f++) begin
+        bytes_t fill = large_filler_message($urandom_range(30, 3));
+        foreach (fill[b]) body.push_back(fill[b]);
+        count++;
+      end
+      trade = large_trade_message(instr_keys[n%8], 10000, 1);
+      foreach (trade[b]) body.push_back(trade[b]);
+      second = next_packet(0, 0, count, body);
+      send_frame(0, first);
+      send_frame(0, second);
+      wait_frame_done(second);
+      wait_settled(60);
+      if (latency.size() != n + 1) begin
+        tb_error($sformatf("pair %0d: %0d latency samples, expected %0d", n, latency.size(), n + 1
+                 ));
+        break;
+      end
+      shared = first.byte_time[first.data.size()-1] == second.sof_time;
+      seen[shared]++;
+      if (latency[n] < low[shared]) low[shared] = latency[n];
+      if (latency[n] > high[shared]) high[shared] = latency[n];
+      repeat ($urandom_range(120, 60)) @(posedge core_clk);
+    end
+
+    for (int shared = 0; shared < 2; shared++)
+    if (seen[shared] > 0)
+      $display(
+          "%s: %0d pairs %s, latency %0d to %0d cycles",
+          pair_name(),
+          seen[shared],
+          shared ? "with A's end and B's start in one word" : "in separate words",
+          low[shared],
+          high[shared]
+      );
+    if (seen[1] == 0)
+      tb_error($sformatf("%s: no pair had A's end and B's start in one word", pair_name()));
+    pair_latency(latency_limit(), 3, frames);
+  end
+  rx_ipg[0] = 12;
+endtask
+
 // every feed port at 25G, frames back to back at the minimum gap, RX clocks at +-100 ppm
 task automatic feed_port(input int port, input tb_frame pattern, input logic [63:0] first_seq,
                          input int per_packet, input int count);
@@ -513,14 +593,16 @@ string names_25g[] = '{
     "large25_latency",
     "large25_split_word",
     "large25_line_rate",
-    "large25_host_frames"
+    "large25_host_frames",
+    "large25_backlog"
 };
 int selected_25g = -1;
 bit done_25g;
 
 task automatic run_25g_test(input string name);
   foreach (names_25g[i]) if (names_25g[i] == name) selected_25g = i;
-  wait (done_25g);
+  if (selected_25g < 0) tb_error($sformatf("%s has no test task", name));
+  else wait (done_25g);
 endtask
 
 initial begin
@@ -550,6 +632,12 @@ end
 initial begin
   wait (selected_25g == 4);
   test_25g_host_frames();
+  done_25g = 1;
+end
+
+initial begin
+  wait (selected_25g == 5);
+  test_25g_backlog();
   done_25g = 1;
 end
 

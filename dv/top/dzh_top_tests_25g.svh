@@ -33,7 +33,7 @@ endfunction
 // Each TX monitor changes its word width a few cycles away from the DUT, so it slips and can
 // decode a stray frame, always with a broken preamble, before it relocks. The scoreboard
 // skips what the monitors collect while the rates change.
-task automatic set_rates(input bit feed_fast, input bit order_fast);
+task automatic set_pair_rates(input bit feed_fast, input bit order_fast);
   int tries = 0;
   bit locked;
   bit scoring = check_tx_frames;
@@ -112,7 +112,7 @@ task automatic test_25g_main();
   tb_frame main_frames[$];
   start_up();
   read_pairs("f10o10,f10o25,f25o10,f25o25");
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   setup_trading(8, 2);
   void'(pcap_read(case_path("main_a.pcap"), 0, main_frames));
   rule.enable = 1;
@@ -134,7 +134,7 @@ task automatic test_25g_main();
     int per_venue[NUM_VENUES] = '{0, 0};
     int first_order = model.all_orders.size();
     int sent[NUM_ORDER_PORTS];
-    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (k > 0) set_pair_rates(pair_feed[k], pair_order[k]);
     for (int o = 0; o < NUM_ORDER_PORTS; o++) sent[o] = port_orders_sent[NUM_FEED_PORTS+o];
 
     // venue 0 takes the main path frames, venue 1 trades on line A copied on line B
@@ -224,7 +224,7 @@ task automatic test_25g_latency();
   if (!$value$plusargs("triggers=%d", triggers)) triggers = 10000;
   if (!$value$plusargs("ppm=%d", ppm)) ppm = 100;
   for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = real'((p % 2 == 0) ? ppm : -ppm);
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   setup_venue0(200, 2);
   for (int r = 0; r < 200; r++) begin
     rule_t rule = empty_rule();
@@ -243,7 +243,7 @@ task automatic test_25g_latency();
   venue_seq[0] = 64'd1;
 
   foreach (pair_feed[k]) begin
-    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (k > 0) set_pair_rates(pair_feed[k], pair_order[k]);
     latency.delete();
     send_triggers(triggers);
     wait_quiet(3000);
@@ -262,7 +262,7 @@ task automatic test_25g_split_word();
   start_up();
   read_pairs("f25o25,f25o10");
   if (!$value$plusargs("frames=%d", frames)) frames = 60;
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   setup_venue0(8, 1);
   for (int i = 0; i < 8; i++) begin
     rule_t rule = empty_rule();
@@ -282,7 +282,7 @@ task automatic test_25g_split_word();
   foreach (pair_feed[k]) begin
     int seen[6] = '{0, 0, 0, 0, 0, 0};
     longint low[6], high[6];
-    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (k > 0) set_pair_rates(pair_feed[k], pair_order[k]);
     if (!feed_25g) tb_error("the split word needs the feed port at 25G");
     latency.delete();
     foreach (low[v]) begin
@@ -366,7 +366,7 @@ task automatic test_25g_backlog();
   read_pairs("f25o10,f25o25");
   if (!$value$plusargs("frames=%d", frames)) frames = 120;
   for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = (p % 2 == 0) ? 100.0 : -100.0;
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   setup_venue0(8, 1);
   for (int i = 0; i < 8; i++) begin
     rule_t rule = empty_rule();
@@ -385,7 +385,7 @@ task automatic test_25g_backlog();
     int seen[2] = '{0, 0};
     longint low[2] = '{64'h7fffffffffffffff, 64'h7fffffffffffffff};
     longint high[2] = '{0, 0};
-    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (k > 0) set_pair_rates(pair_feed[k], pair_order[k]);
     if (!feed_25g) tb_error("the backlog needs the feed port at 25G");
     latency.delete();
 
@@ -459,7 +459,7 @@ task automatic test_25g_line_rate();
   if (!$value$plusargs("frames64=%d", counts[0])) counts[0] = 2000;
   if (!$value$plusargs("frames1500=%d", counts[1])) counts[1] = 200;
   for (int p = 0; p < NUM_FEED_PORTS; p++) rx_ppm[p] = (p % 2 == 0) ? 100.0 : -100.0;
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   if (!feed_25g) tb_error("the line rate test needs the feed ports at 25G");
   setup_trading(200, 1);
 
@@ -521,7 +521,7 @@ task automatic test_25g_host_frames();
   start_up();
   read_pairs("f25o25,f25o10");
   if (!$value$plusargs("triggers=%d", triggers)) triggers = 300;
-  set_rates(pair_feed[0], pair_order[0]);
+  set_pair_rates(pair_feed[0], pair_order[0]);
   setup_venue0(200, 1);
   setup_session(2, 0, MODE_IMMEDIATE);
   for (int r = 0; r < 200; r++) begin
@@ -544,7 +544,7 @@ task automatic test_25g_host_frames();
     int hosts;
     longint idle_high = 0, high = 0, bound;
     real frame_cycles;
-    if (k > 0) set_rates(pair_feed[k], pair_order[k]);
+    if (k > 0) set_pair_rates(pair_feed[k], pair_order[k]);
 
     // the latency on an idle order port first
     latency.delete();

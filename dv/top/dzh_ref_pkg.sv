@@ -1041,6 +1041,11 @@ package dzh_ref_pkg;
       return reason;
     endfunction
 
+    function automatic bit host_fits(int session, int bytes);
+      if (host_held[session] || session_down[session] || port_down[risk_sess[session].port]) return 0;
+      return !(check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd));
+    endfunction
+
     function automatic void host_release(int session);
       host_held[session] = 0;
     endfunction

@@ -27,6 +27,7 @@ module dzh_serdes_rx_bfm
   tb_frame         sof_frames   [$];
 
   realtime         period;
+  tb_frame         ended;
 
   initial begin
     clk = 0;
@@ -49,6 +50,24 @@ module dzh_serdes_rx_bfm
       #(period / 2.0) clk = ~clk;
     end
   end
+
+  // A frame with align_byte set waits in idle until that byte's last bit falls on bit
+  // align_bit of its word. The start block being built begins at gearbox_bits, and bit 0 of
+  // the gearbox is bit 0 of the next word, so the position holds at any fixed word width.
+  function automatic bit aligned();
+    tb_frame candidate = rx_queue[PORT][0];
+    longint c, bit_pos;
+    if (candidate.align_byte < 0) return 1;
+    c = char_pos + 8 + candidate.align_byte;
+    bit_pos = gearbox_bits + 66 * (c / 8 - char_pos / 8) + 2 + 8 * (c % 8) + 7;
+    return bit_pos % word_bits(PORT) == candidate.align_bit;
+  endfunction
+
+  // core_clk rises at CORE_HALF + k x CORE_PERIOD, so the first rising edge after a time is known
+  // before the edge has happened
+  function automatic longint core_edge_after(realtime sample);
+    return longint'($floor((sample - CORE_HALF) / CORE_PERIOD)) + 1;
+  endfunction
 
   function automatic void next_char(output bit ctrl, output byte unsigned value, output int index);
     index = -1;
@@ -84,7 +103,7 @@ module dzh_serdes_rx_bfm
       frame_pos++;
       rx_current_pos[PORT] = frame_pos;
     end else if (char_pos % 4 == 0 && char_pos >= next_start && rx_queue[PORT].size() > 0 &&
-                 $realtime >= rx_queue[PORT][0].send_time && rst == 0) begin
+                 $realtime >= rx_queue[PORT][0].send_time && rst == 0 && aligned()) begin
       frame = rx_queue[PORT].pop_front();
       frame_pos = 1;
       rx_current[PORT] = frame;
@@ -238,19 +257,28 @@ module dzh_serdes_rx_bfm
     gearbox_bits -= width;
 
     // the word is sampled at the next rx_clk edge
+    ended = null;
     while (byte_bits.size() > 0 && byte_bits[0] < width) begin
       automatic tb_frame owner = byte_frames.pop_front();
       void'(byte_bits.pop_front());
       owner.byte_time.push_back($realtime + period);
+      if (owner.byte_time.size() == owner.data.size()) ended = owner;
     end
     for (int i = 0; i < byte_bits.size(); i++) byte_bits[i] -= width;
 
-    // the start mark leaves the FIFO two core edges after the first core edge past edge e + 2
+    // The start mark leaves the FIFO two core edges after the first core edge past edge e + 2.
+    // At 25G it leaves one cycle later when its word also ends the frame before, which the
+    // reader splits, and one more when the word before it becomes visible at the same core
+    // edge, because an entry that starts a frame is never merged.
     while (sof_bits.size() > 0 && sof_bits[0] < width) begin
       automatic tb_frame owner = sof_frames.pop_front();
+      automatic realtime visible = $realtime + 3.0 * period;
       void'(sof_bits.pop_front());
       owner.sof_time = $realtime + period;
-      owner.sof_late = $realtime + 3.0 * period;
+      owner.sof_late = visible;
+      if (rate_25g[PORT] && ended != null && ended != owner) owner.sof_late += CORE_PERIOD;
+      if (rate_25g[PORT] && core_edge_after(visible - period) == core_edge_after(visible))
+        owner.sof_late += CORE_PERIOD;
     end
     for (int i = 0; i < sof_bits.size(); i++) sof_bits[i] -= width;
   end

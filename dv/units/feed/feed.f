@@ -3,6 +3,7 @@ rtl/pkg/dzh_regs_pkg.sv
 rtl/if/dzh_parse_if.sv
 rtl/if/dzh_msg_if.sv
 rtl/if/dzh_csr_if.sv
+rtl/lib/dzh_csr_read.sv
 rtl/if/dzh_tbl_if.sv
 rtl/if/dzh_hostq_if.sv
 rtl/if/dzh_ts_if.sv
@@ -20,4 +21,6 @@ rtl/feed/dzh_feed_chk.sv
 rtl/feed/dzh_feed_intake_chk.sv
 dv/units/feed/dzh_feed_bind.sv
 dv/units/feed/dzh_feed_walk_bind.sv
++incdir+dv/units/feed
 dv/units/feed/tb_feed.sv
+dv/units/feed/tb_feed_walk.sv

@@ -20,6 +20,7 @@ module dzh_feed_line
   localparam int BANK_W = $clog2(BANKS);
   localparam int BANK_AW = $clog2(BANK_ROWS);
   localparam int QUEUE_W = $clog2(QUEUE_ROWS + 1);
+  localparam int QUEUE_PW = $clog2(QUEUE_ROWS);
 
   typedef struct packed {
     dzh_feed_packet_t packet;
@@ -31,6 +32,7 @@ module dzh_feed_line
   logic [ROW_W-1:0] write_row;
   logic [COLS-1:0][7:0] write_buf;
   logic [OFS_W-1:0] in_end;
+  logic [OFS_W-1:0] in_room;
   logic in_active;
   logic flush_pending;
   logic write_held;
@@ -55,6 +57,8 @@ module dzh_feed_line
   logic [ROW_W-1:0] read_held_row;
   row_t read_held_data;
   logic [QUEUE_W-1:0] queue_count;
+  logic [QUEUE_PW-1:0] queue_rd;
+  logic [QUEUE_PW-1:0] queue_wr;
   logic [ROW_W-1:0] queue_row[QUEUE_ROWS];
   row_t queue_data[QUEUE_ROWS];
 
@@ -64,7 +68,8 @@ module dzh_feed_line
   logic [COL_W:0] in_bytes;
   logic [COL_W-1:0] in_col;
   logic [OFS_W-1:0] in_base;
-  logic [OFS_W:0] in_new_end;
+  logic [OFS_W-1:0] in_room_base;
+  logic [OFS_W-1:0] in_new_end;
   logic start_new;
   logic accept_new;
   logic beat_in_packet;
@@ -98,9 +103,11 @@ module dzh_feed_line
       (free_rows >= ROW_W'(RESERVE_ROWS));
   assign beat_in_packet = payload.valid && (payload.first ? accept_new : in_active);
   assign in_base = (payload.valid && payload.first) ? '0 : in_end;
+  assign in_room_base = (payload.valid && payload.first) ? OFS_W'(MAX_PAYLOAD) : in_room;
   assign in_col = in_base[COL_W-1:0];
-  assign in_new_end = {1'b0, in_base} + (OFS_W + 1)'(in_bytes);
-  assign beat_overflow = beat_in_packet && (in_new_end > (OFS_W + 1)'(MAX_PAYLOAD));
+  assign in_new_end = in_base + OFS_W'(in_bytes);
+  // the room left is kept beside the end, so the overflow test needs no adder
+  assign beat_overflow = beat_in_packet && ((OFS_W + 1)'(in_bytes) > (OFS_W + 1)'(in_room_base));
   assign beat_ends = beat_in_packet && (payload.last || payload.cut || beat_overflow);
   assign row_complete = beat_in_packet && !beat_overflow && ({1'b0, in_col} + in_bytes >= (COL_W + 1)'(COLS));
   assign row_final = beat_in_packet && (beat_overflow ? (in_col != '0) :
@@ -187,7 +194,7 @@ module dzh_feed_line
       head_record.packet.verdict_good  = verdict.good;
     end
 
-    from_queue = queue_count != '0 && (queue_row[0] == rd_row);
+    from_queue = queue_count != '0 && (queue_row[queue_rd] == rd_row);
     from_write = !from_queue && (rd_row == write_row);
     avail = head_len - rd_ofs;
     count_cap = (rd_ofs == '0) ? (TAKE_W + 1)'(COLS) : (TAKE_W + 1)'(BEAT_BYTES);
@@ -215,7 +222,7 @@ module dzh_feed_line
     head.valid = have_head && (count != 0 || head.eop);
     head.lo = rd_ofs;
     head.count = count[TAKE_W-1:0];
-    head.data = from_queue ? queue_data[0] : bypass_data;
+    head.data = from_queue ? queue_data[queue_rd] : bypass_data;
     head.packet = head_record.packet;
   end
 
@@ -235,7 +242,7 @@ module dzh_feed_line
         rd_row_next = rd_row_next + 1'b1;
       end
     end
-    pop_queue = queue_count != '0 && (queue_row[0] != rd_row_next);
+    pop_queue = queue_count != '0 && (queue_row[queue_rd] != rd_row_next);
   end
 
   // rows pass through a write register, which takes the RAM port in the next cycle
@@ -277,40 +284,22 @@ module dzh_feed_line
     );
   end
 
-  // queue update, popped entries shift down before the read register and then the written
-  // row are appended
-  logic [QUEUE_W-1:0] queue_kept;
-  logic [QUEUE_W-1:0] queue_count_next;
-  logic [ROW_W-1:0] queue_row_next[QUEUE_ROWS];
-  row_t queue_data_next[QUEUE_ROWS];
+  // The queue is a ring, so a pop moves only its read pointer. Its rows are written from the
+  // read register and the write register alone, which keeps the late take of the walker away
+  // from the row flops.
+  logic [ QUEUE_W-1:0] queue_count_next;
+  logic [QUEUE_PW-1:0] queue_through;
 
-  always_comb begin
-    queue_kept = queue_count - QUEUE_W'(pop_queue);
-    queue_count_next = queue_kept + QUEUE_W'(read_held) + QUEUE_W'(write_through);
-    for (int i = 0; i < QUEUE_ROWS; i++) begin
-      if (pop_queue && i + 1 < QUEUE_ROWS) begin
-        queue_row_next[i]  = queue_row[(i+1)%QUEUE_ROWS];
-        queue_data_next[i] = queue_data[(i+1)%QUEUE_ROWS];
-      end else begin
-        queue_row_next[i]  = queue_row[i];
-        queue_data_next[i] = queue_data[i];
-      end
-      if (read_held && QUEUE_W'(i) == queue_kept) begin
-        queue_row_next[i]  = read_held_row;
-        queue_data_next[i] = read_held_data;
-      end
-      if (write_through && QUEUE_W'(i) == queue_kept + QUEUE_W'(read_held)) begin
-        queue_row_next[i]  = write_row;
-        queue_data_next[i] = write_data;
-      end
-    end
-  end
+  assign queue_count_next = queue_count - QUEUE_W'(pop_queue) + QUEUE_W'(read_held) +
+      QUEUE_W'(write_through);
+  assign queue_through = queue_wr + QUEUE_PW'(read_held);
 
   // write side state
   always_ff @(posedge clk) begin
     if (rst) begin
       write_row <= '0;
       in_end <= '0;
+      in_room <= OFS_W'(MAX_PAYLOAD);
       in_active <= 1'b0;
       flush_pending <= 1'b0;
       write_held <= 1'b0;
@@ -322,6 +311,7 @@ module dzh_feed_line
       end
       if (beat_in_packet && !beat_overflow) begin
         in_end <= in_new_end[OFS_W-1:0];
+        in_room <= in_room_base - OFS_W'(in_bytes);
       end
       if (row_complete && row_final) begin
         flush_pending <= 1'b1;
@@ -497,6 +487,8 @@ module dzh_feed_line
       inflight <= 1'b0;
       read_held <= 1'b0;
       queue_count <= '0;
+      queue_rd <= '0;
+      queue_wr <= '0;
     end else begin
       rd_ofs <= rd_ofs_next;
       rd_row <= rd_row_next;
@@ -510,12 +502,20 @@ module dzh_feed_line
         fetch_row <= fetch_base;
       end
       queue_count <= queue_count_next;
+      queue_rd <= queue_rd + QUEUE_PW'(pop_queue);
+      queue_wr <= queue_wr + QUEUE_PW'(read_held) + QUEUE_PW'(write_through);
     end
   end
 
   always_ff @(posedge clk) begin
-    queue_row  <= queue_row_next;
-    queue_data <= queue_data_next;
+    if (read_held) begin
+      queue_row[queue_wr]  <= read_held_row;
+      queue_data[queue_wr] <= read_held_data;
+    end
+    if (write_through) begin
+      queue_row[queue_through]  <= write_row;
+      queue_data[queue_through] <= write_data;
+    end
     if (fetch_now) begin
       inflight_row <= fetch_base;
     end

@@ -22,6 +22,8 @@ package dzh_tb_pkg;
     int      port;
     int      id;
     realtime send_time;
+    int      align_byte        = -1;
+    int      align_bit         = -1;
     int      mark              = -1;
     realtime mark_time;
     realtime byte_time    [$];
@@ -37,6 +39,11 @@ package dzh_tb_pkg;
     int      flip_first        = -1;
     int      flip_last         = -1;
     bit      corrupt;
+    longint  end_edge          = -1;
+    int      blocks;
+    int      error_block       = -1;
+    int      term_bytes        = -1;
+    int      idles_before;
   endclass
 
   // core edge counter, advanced with a nonblocking assignment so that every
@@ -80,6 +87,11 @@ package dzh_tb_pkg;
 
   tb_frame tx_frames[NUM_PORTS][$];
   tb_frame tx_peer[NUM_PORTS][$];
+  tb_frame tx_all[NUM_PORTS][$];
+  tb_frame tx_lost[NUM_PORTS][$];
+  longint tx_c49_lost[NUM_PORTS];
+  longint tx_starts[NUM_PORTS];
+  bit tx_open[NUM_PORTS];
   bit tx_locked[NUM_PORTS];
   longint tx_remote_fault[NUM_PORTS];
   longint tx_bad_blocks[NUM_PORTS];

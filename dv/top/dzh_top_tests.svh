@@ -407,27 +407,11 @@ task automatic test_core_reset();
   peer_sessions.delete();
   session_port_base += 100;
   model = new();
-  u_log.records.delete();
-  u_slow.records.delete();
-  u_event.records.delete();
-  u_reject.records.delete();
-  risk_start.delete();
-  foreach (wire_started[s]) wire_started[s] = 0;
+  restart_scoreboard();
 
-  // counters restarted at the reset, and the raw frame sent after it is the first of its port
-  orders_sent = 0;
-  host_sent = 0;
-  host_frames_offered = 0;
+  // the raw frame sent after the reset is the first of its port
   raw_frames_offered = 1;
-  foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
-  foreach (port_host_sent[p]) port_host_sent[p] = 0;
-  foreach (port_aborted[p]) port_aborted[p] = 0;
-  aborted_orders.delete();
   port_host_sent[NUM_FEED_PORTS] = 1;
-  sent_seq.delete();
-  sent_id.delete();
-  sent_edge.delete();
-  latency.delete();
   wait_init();
   check_tx_frames = 1;
   setup_trading(200, 1);
@@ -882,10 +866,14 @@ initial begin
     "seq_continuity": test_seq_continuity();
     "host_race": test_host_race();
     "core_reset": test_core_reset();
+    "large25_main", "large25_latency", "large25_split_word", "large25_line_rate",
+    "large25_host_frames", "large25_backlog":
+    run_25g_test(test_name);
     "rx_reset": test_rx_reset();
     "line_rate_64": test_line_rate("line_rate_64.pcap");
     "line_rate_1500": test_line_rate("line_rate_1500.pcap");
-    default: if (is_large_test(test_name)) run_large_test(test_name); else begin
+    default: if (is_large_test(test_name)) run_large_test(test_name);
+    else if (is_abort_test(test_name)) run_abort_test(test_name); else begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
       $finish;

@@ -150,10 +150,9 @@ Sequence numbers and IPv4 ID
 
 A session frame takes SND_NXT and the IPv4 ID of its session in its start cycle. SND_NXT then
 advances by the TCP payload length and the IPv4 ID by one, both visible from the next cycle.
-risk.tx_start of the order port is valid in that next cycle, from a flop, with the session, the
-payload length and, for a host frame, host set. The payload length of a template must equal the
-ORDER_BYTES that risk holds for the session. Sequence numbers are modulo 2^32 and IPv4 IDs modulo
-2^16.
+risk.tx_start of the order port is valid in the start cycle with the session, the payload length
+and, for a host frame, host set. The payload length of a template must equal the ORDER_BYTES that
+risk holds for the session. Sequence numbers are modulo 2^32 and IPv4 IDs modulo 2^16.
 
 When the frame ends with tx.end_aborted, SND_NXT goes back by the payload length and the IPv4 ID
 by one, both visible from the cycle after end_commit. Because the next frame of the port starts only after that cycle,

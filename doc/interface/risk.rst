@@ -119,10 +119,9 @@ State that ord returns
 The window check uses ``risk.sess_tcp``, and pending bytes are the bytes of accepted orders and
 granted host frames that have not started. ``risk.tx_start[port]`` moves a frame's bytes out of
 pending: a hardware order (``host`` clear) releases the session's ORDER_BYTES, and a host frame
-releases ``bytes``. The ord unit must advance ``snd_nxt`` over the frame in the cycle in which
-it asserts ``tx_start``. An order that ord drops without starting it, and an aborted order, keep
-their position, notional and (for a drop) pending bytes until the host releases them with
-adjustments.
+releases ``bytes``. The ord unit must advance ``snd_nxt`` over the frame in the cycle after
+``tx_start``. An order that ord drops without starting it, and an aborted order, keep their
+position, notional and (for a drop) pending bytes until the host releases them with adjustments.
 Pending bytes are held in 20 bits, and the host must not release more than is pending.
 
 The table gives, for each input sampled in cycle x, the first result cycle whose items see it.
@@ -138,7 +137,7 @@ The table gives, for each input sampled in cycle x, the first result cycle whose
      - x + 5
      - window check
    * - ``tx_start``
-     - x + 5
+     - x + 6
      - pending bytes released
    * - ``sess_tcp`` down, ``port_up``
      - x + 2

@@ -537,6 +537,7 @@ module dzh_ord
       assign log_ready[O] = log_ready_p;
       assign log_entry[O] = log_entry_p;
       assign log_status[O] = log_status_p;
+      assign risk.tx_start[O] = port_tx_start[p];
     end else begin : g_feed
       logic unused;
       assign unused = ^{alloc_valid_p, alloc_session_p, alloc_seq_p, alloc_ipid_p,
@@ -546,20 +547,6 @@ module dzh_ord
                         log_ready_p, log_entry_p, log_status_p, port_tx_start[p]};
     end
   end
-
-  // frame starts to risk, from a flop to keep the start choice of a bypassing order off the
-  // loop through risk
-  dzh_tx_start_t [NUM_ORDER_PORTS-1:0] tx_start_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tx_start_q <= '0;
-    end else begin
-      tx_start_q <= port_tx_start[NUM_PORTS-1:NUM_FEED_PORTS];
-    end
-  end
-
-  assign risk.tx_start = tx_start_q;
 
   // order log
   logic log_order_done;

@@ -124,6 +124,7 @@ module dzh_risk_session
   // frame starts, delayed to line up with snd_nxt in the thresholds
   dzh_tx_start_t [NUM_ORDER_PORTS-1:0] start_q1;
   dzh_tx_start_t [NUM_ORDER_PORTS-1:0] start_q2;
+  dzh_tx_start_t [NUM_ORDER_PORTS-1:0] start_q3;
   logic [NUM_SESSIONS-1:0][PEND_W-1:0] change_plain;
   logic [NUM_SESSIONS-1:0][PEND_W-1:0] change_host;
   logic [NUM_SESSIONS-1:0] pop_q;
@@ -135,6 +136,7 @@ module dzh_risk_session
       for (int p = 0; p < NUM_ORDER_PORTS; p++) begin
         start_q1[p].valid <= 1'b0;
         start_q2[p].valid <= 1'b0;
+        start_q3[p].valid <= 1'b0;
       end
       pop_q    <= '0;
       credit_q <= 1'b0;
@@ -143,6 +145,7 @@ module dzh_risk_session
     end else begin
       start_q1 <= tx_start;
       start_q2 <= start_q1;
+      start_q3 <= start_q2;
       pop_q    <= queue_pop;
       credit_q <= log_credit;
       up_q     <= port_up;
@@ -158,8 +161,8 @@ module dzh_risk_session
       logic [PEND_W-1:0] released;
       leaving = '0;
       for (int p = 0; p < NUM_ORDER_PORTS; p++) begin
-        if (start_q2[p].valid && int'(start_q2[p].session) == s) begin
-          leaving = leaving + (start_q2[p].host ? PEND_W'(start_q2[p].bytes)
+        if (start_q3[p].valid && int'(start_q3[p].session) == s) begin
+          leaving = leaving + (start_q3[p].host ? PEND_W'(start_q3[p].bytes)
                                                 : PEND_W'(cfg_now[s].order_bytes));
         end
       end

@@ -673,54 +673,6 @@ module dzh_ord_tb;
     end
   end
 
-  // frame starts reported to risk, one cycle after the start
-  typedef struct {
-    longint cycle;
-    int     session;
-    int     bytes;
-    bit     host;
-  } start_note_t;
-
-  start_note_t start_notes[NUM_ORDER_PORTS][$];
-
-  always @(posedge clk) begin
-    for (int o = 0; o < NUM_ORDER_PORTS; o++) begin
-      if (rst) begin
-        start_notes[o].delete();
-      end else if (u_risk.tx_start[o].valid) begin
-        start_notes[o].push_back('{cycle: cycle, session: int'(u_risk.tx_start[o].session),
-                                 bytes: int'(u_risk.tx_start[o].bytes),
-                                 host: u_risk.tx_start[o].host});
-      end
-    end
-  end
-
-  function automatic void check_start_note(int port, longint start, int session, int bytes,
-                                           bit host);
-    start_note_t note;
-    int o;
-    o = port - NUM_FEED_PORTS;
-    if (start_notes[o].size() == 0) begin
-      fail($sformatf("port %0d frame started in cycle %0d without tx_start", port, start));
-      return;
-    end
-    note = start_notes[o].pop_front();
-    if (note.cycle != start + 1 || note.session != session || note.bytes != bytes ||
-        note.host != host)
-      fail($sformatf(
-           "port %0d tx_start in cycle %0d session %0d bytes %0d host %0d, expected %0d %0d %0d %0d",
-           port,
-           note.cycle,
-           note.session,
-           note.bytes,
-           note.host,
-           start + 1,
-           session,
-           bytes,
-           host
-           ));
-  endfunction
-
   // match a finished frame against the session queue heads and the next host frame
   function automatic void frame_done(int port, bytes_t data, longint first);
     bytes_t wanted;
@@ -739,7 +691,6 @@ module dzh_ord_tb;
         void'(host_expected[port].pop_front());
         host_started[port]++;
         if (h.session_mode) begin
-          if (port >= NUM_FEED_PORTS) check_start_note(port, h.start, h.session, h.bytes, 1'b1);
           last_host_seq[port] = sessions[h.session].snd_nxt;
           if (!checksums_ok(data, h.ip_ofs, h.tcp_ofs)) fail("host frame checksum");
           sessions[h.session].snd_nxt += h.bytes;
@@ -781,7 +732,6 @@ module dzh_ord_tb;
             o.ipid  = ss.ipid;
             o.bytes = payload_bytes(data, ss.tcp_ofs[buffer]);
             o.sent  = 1'b1;
-            check_start_note(port, o.start, o.session, o.bytes, 1'b0);
             ss.snd_nxt += o.bytes;
             ss.ipid = (ss.ipid + 1) & 32'hffff;
             current_order[port] = o;

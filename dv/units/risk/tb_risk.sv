@@ -346,10 +346,10 @@ module tb_risk;
     if (!order_out.exists(g)) return;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (pops_at.exists(g - 3) && pops_at[g-3][s]) model.pop(s);
-      if (starts_at.exists(g - 5)) begin
+      if (starts_at.exists(g - 6)) begin
         for (int p = 0; p < NUM_ORDER_PORTS; p++) begin
-          if (starts_at[g-5][p].valid && starts_at[g-5][p].session == SESSION_W'(s))
-            model.frame_started(s, starts_at[g-5][p].host, starts_at[g-5][p].bytes);
+          if (starts_at[g-6][p].valid && starts_at[g-6][p].session == SESSION_W'(s))
+            model.frame_started(s, starts_at[g-6][p].host, starts_at[g-6][p].bytes);
         end
       end
     end
@@ -513,6 +513,9 @@ module tb_risk;
     // order port side
     risk.tx_start  = '0;
     risk.queue_pop = '0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      nxt[s] = nxt_next[s];
+    end
     for (int p = 0; p < NUM_ORDER_PORTS; p++) begin
       if (x >= busy_until[p] && $urandom_range(99) < start_rate) begin
         int first;
@@ -551,11 +554,6 @@ module tb_risk;
         if (risk.tx_start[p].valid) busy_until[p] = x + $urandom_range(busy_max, busy_min);
       end
       starts_at[x][p] = risk.tx_start[p];
-    end
-
-    // snd_nxt moves over a frame in the cycle of its tx_start
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      nxt[s] = nxt_next[s];
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       pops_at[x][s] = risk.queue_pop[s];

@@ -67,6 +67,14 @@ and its updates, rule conditions and actions, the risk checks in the specified o
 position, notional and token state, and the accepted orders with their order ids. The order
 frames are built from the template with the patched fields and RFC 1071 checksums.
 
+The model also grants or refuses each session host frame in trigger order, holds a session after a
+refusal until the host releases it, and raises the session-down and host refusal events of the
+order unit. Token refills are counted from the cycle in which the session table write returned,
+less 8 cycles, and tests that use refilling buckets keep every decision, token change and token
+read at least 24 cycles away from a refill as the model counts it. Queue and log room are kept
+when a test asks for them, and the test then sets them before each frame from the orders that are
+still queued.
+
 A waiting packet is released when the other line's head passes it, when its own line is full,
 when its hold has run out, or when the other line is empty and down. A line is full when the
 packets it holds take at least 926 rows of 32 bytes, each packet rounded up to whole rows and
@@ -327,8 +335,9 @@ Tests
        host frames that the window or the hold refuses, host adjustments, kill switches,
        disabled sessions, exchange resets and a lost order port link. One session has no
        template for the first fifth of the test, so its queue fills, and the log stream stalls
-       for 50 frame slots, so the log room runs out. The model predicts every order, reject, event,
-       host frame, sequence number, counter and the risk state read back, and every reject
+       for 50 frame slots, so the log room runs out. Instrument 0 of each venue buys at its long
+       limit and instrument 1 sells at its short limit. The model predicts every order, reject,
+       event, host frame, sequence number, counter and the risk state read back, and every reject
        reason but REJ_NO_STATE must occur.
    * - ``large_same_instrument``
      - large

@@ -316,10 +316,12 @@ task automatic avoid_refills(input int window);
   end
 endtask
 
-// order port o loses its link for a while, so its sessions are rejected with REJ_LINK
-task automatic order_port_down(input int o, input int cycles);
+// Order port o loses its link until order_port_up, so its sessions are rejected with REJ_LINK.
+// The reset is held until then, because a link that came back on its own while the model still
+// counts it down would turn a predicted REJ_LINK into a later check.
+task automatic order_port_down(input int o);
   int port = NUM_FEED_PORTS + o;
-  rx_rst_cycles[port] = cycles;
+  rx_rst_cycles[port] = 1000000;
   wait (rx_rst[port] === 1'b1);
   repeat (50) @(posedge core_clk);
   model.port_down[o] = 1;
@@ -328,6 +330,7 @@ endtask
 
 task automatic order_port_up(input int o);
   int port = NUM_FEED_PORTS + o;
+  rx_rst_cycles[port] = 0;
   wait (rx_rst[port] === 1'b0);
   poll(port_addr(8'(port), PCS_RX_STATUS), 32'h10, 32'h10, 400, "order port link after rx_rst");
   repeat (20) @(posedge core_clk);
@@ -405,6 +408,21 @@ task automatic test_large_random();
       prog_risk_instr(v, i, state);
       trade_rule(v, i, $urandom_range(NUM_SESSIONS - 1), 1'($urandom_range(1)),
                  $urandom_range(500, 1));
+    end
+
+    // instrument 0 buys at its long limit and instrument 1 sells at its short limit
+    begin
+      limit_t limit = wide_limit();
+      risk_instr_t state = '{position: 100, notional: 0, ref_px: 10000, profile: 4};
+      limit.max_long = 100;
+      limit.max_short = 100;
+      limit.max_qty = 300;
+      prog_limit(v, 4, limit);
+      prog_risk_instr(v, 0, state);
+      state.position = -100;
+      prog_risk_instr(v, 1, state);
+      trade_rule(v, 0, 0, SIDE_BUY, 500);
+      trade_rule(v, 1, 2, SIDE_SELL, 500);
     end
   end
 
@@ -505,7 +523,7 @@ task automatic test_large_random();
         7: send_peer_reset(s);
         default: begin
           undo_slot = slot + 12;
-          order_port_down(s, 3000);
+          order_port_down(s);
         end
       endcase
       repeat (40) @(posedge core_clk);

@@ -119,9 +119,10 @@ State that ord returns
 The window check uses ``risk.sess_tcp``, and pending bytes are the bytes of accepted orders and
 granted host frames that have not started. ``risk.tx_start[port]`` moves a frame's bytes out of
 pending: a hardware order (``host`` clear) releases the session's ORDER_BYTES, and a host frame
-releases ``bytes``. The ord unit must advance ``snd_nxt`` over the frame in the cycle after
-``tx_start``. An order that ord drops without starting it, and an aborted order, keep their
-position, notional and (for a drop) pending bytes until the host releases them with adjustments.
+releases ``bytes``. The ord unit must advance ``snd_nxt`` over the frame in the cycle in which
+it asserts ``tx_start``. An order that ord drops without starting it, and an aborted order, keep
+their position, notional and (for a drop) pending bytes until the host releases them with
+adjustments.
 Pending bytes are held in 20 bits, and the host must not release more than is pending.
 
 The table gives, for each input sampled in cycle x, the first result cycle whose items see it.
@@ -137,7 +138,7 @@ The table gives, for each input sampled in cycle x, the first result cycle whose
      - x + 5
      - window check
    * - ``tx_start``
-     - x + 6
+     - x + 5
      - pending bytes released
    * - ``sess_tcp`` down, ``port_up``
      - x + 2
@@ -414,7 +415,7 @@ that it never overflows, and the measured worst case is given below.
      - 36,000 decisions (3,098 of them two in one cycle), 31,722 accepted and 4,278 rejected
        with ``REJ_LOG`` because log room returns one place per cycle, none rejected with
        ``REJ_NO_STATE``. Every result and the final state of all 96 instruments equal the
-       reference model. Write buffer peak 2 of 8.
+       reference model. Write buffer peak 3 of 8.
 
 After ``core_rst`` a sweep clears every instrument entry and every limit profile to zero, one
 row per bank per cycle, which takes NUM_INSTR / 4 cycles (4,096 in the large build, 512 in the

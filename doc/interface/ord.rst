@@ -40,7 +40,9 @@ The mode is the one that comes with the order on risk.order and is latched when 
 taken, so a mode change of the session in risk applies to later orders only. The trigger verdict
 is looked up in a history of the last 64 verdicts of each feed port. Frame
 ids of a port are assumed to be consecutive. An order whose trigger frame is more than 63 frames
-older than the latest verdict of that port counts as having a bad verdict.
+older than the latest verdict of that port counts as having a bad verdict. This holds in both
+modes, so an immediate order that waits in its queue while more than 63 frames of its trigger port
+end is aborted at its last FCS block and logged TXS_ABORTED, although its trigger frame was good.
 
 A port can start a frame in a cycle when no frame of its own is in progress. A frame is in
 progress from its start until the cycle in which tx.end_commit of the port pulses, so the next

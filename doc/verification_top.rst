@@ -412,6 +412,33 @@ Tests
      - A hand-made block stream forced onto a feed port's TX word. The monitor must take whole
        frames, place the error block of an aborted frame, and lose the frame whose start block
        follows an error block directly.
+   * - ``large25_main``
+     - large
+     - The main path at every pairing of feed and order port rates (10G or 25G each), set by
+       register at run time.
+   * - ``large25_latency_pairs_100``
+     - large
+     - Latency at the pairings 25G/25G, 10G/25G and 25G/10G with the trigger port at -100 ppm,
+       100 triggers each, against 24 cycles with a 25G order port and 28 with a 10G one, and a
+       spread of 3. ``make test-long`` runs 10,000 triggers per pairing at +100 and -100 ppm.
+   * - ``large25_split_word``
+     - large
+     - A 25G RX word that holds a block tail and two more blocks, with the key split across
+       them, checked against the latency limit with a 25G and a 10G order port.
+   * - ``large25_backlog``
+     - large
+     - Frames five characters apart on a 25G feed port, so the end of one frame and the start of
+       the next share an RX word, with 10G and 25G order ports. ``make test-long`` runs 1,000
+       pairs.
+   * - ``large25_line_rate_short``
+     - large
+     - All four feed ports at 25G line rate with 64-byte frames at the minimum gap and with
+       1,498-byte frames of 16-byte messages, 500 and 50 frames per port. ``make test-long`` runs
+       20,000 of each.
+   * - ``large25_host_frames_o25``, ``large25_host_frames_o10``
+     - large
+     - 256-byte session host frames back to back on an order port while triggers arrive. An
+       order may gain at most one host frame's wire time over its idle-port latency.
    * - ``large_latency_10g_500``
      - large
      - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs

@@ -193,9 +193,7 @@ task automatic setup_venue0(input int instruments, input int sessions);
     setup_session(s, s % NUM_ORDER_PORTS, MODE_IMMEDIATE, default_peer_wnd);
   prog_filter(0, 0, 32'hef0a0101, 16'd30001);
   feed_start(0, 64'd1);
-  fork
-    scoreboard();
-  join_none
+  scoreboard_on = 1;
 endtask
 
 // random triggers on feed port 0 for both order ports, RX clocks at +ppm and -ppm

@@ -126,11 +126,11 @@ the cells between the launch and capture points of the worst path.
      - ``frame.beat`` input to ``fields``
    * - dzh_feed
      - ``g_venue[0]``
-     - 159,704
-     - 62,967
-     - -86.3
-     - 49
-     - ``line_b.payload`` input to ``u_line_b.queue_data``
+     - 156,665
+     - 62,627
+     - 267.2
+     - 45
+     - ``line_b.payload`` input to ``u_line_b.queue_count``
    * - dzh_book
      - ``g_venue[1]``
      - 77,299
@@ -188,11 +188,27 @@ the 300 ps margin. dzh_ord grew with the 16-byte TX datapath and keeps a combina
 28 levels from its ``risk`` inputs back to ``risk.tx_start``, which the unit timing covers only
 through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
 ``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
-from the earlier run. The dzh_feed row was measured by ``make synth-feed`` on the
-pipelined walker with the 32 KiB lines. It fails by 86 ps on a path from the payload input of a
-line through its write and read side to the line's read queue. The pipelined walker with the
-earlier 8 KiB lines reached 1.7 ps over 55 levels, and the decoder's own paths had at least
-389 ps.
+from the earlier run. The dzh_feed row was measured by ``make synth-feed`` after the line's read
+queue became a ring with the payload room kept in a register. It meets the clock but falls 33 ps
+short of the 300 ps margin, on a path from the payload input of a line through the walker's take
+to the read queue count. Before that change the unit failed by 86 ps.
+
+The dzh_risk row predates the move of the two-copy bank logic into ``dzh_copy_pair``. A run of
+``make synth-risk`` after that move gave 355,438 cells and -35.9 ps over 50 levels, from a
+decision tag bit of ``dec.dec`` through a chain of fanout buffers to ``u_check.item_s1``. Later
+changes read the notional limit, position and notional one cycle after the tag, which cuts the
+bits each tag bit selects from 329 to 169 per entry, and have not been synthesized. The
+combinational path of dzh_ord to ``risk.tx_start`` remains.
+
+Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
+units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7
+cells. dzh_risk held 300,831 gates: dzh_risk_check 90,335, dzh_risk_session 56,509, each of the
+two dzh_risk_instr 32,187 and each of the eight banks about 9,680. dzh_ord held 338,620 gates:
+each order port 42,655, each feed port 11,200, the twelve host buffer arrays 50,172, the eight
+session queues 43,592, dzh_ord_sess 21,405, dzh_ord_tmpl 19,905, dzh_ord_log 12,526, dzh_ord_txi
+8,313 and dzh_ord_verdict 6,695. Feed ports now send raw frames only, which brings each feed port
+to 1,928 gates and dzh_ord to 297,946. No array of either unit that is read later than the cycle
+it is addressed is over the 4,096-bit macro threshold, so none moved into a RAM wrapper.
 
 Layout
 ------

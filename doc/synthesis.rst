@@ -207,8 +207,9 @@ two dzh_risk_instr 32,187 and each of the eight banks about 9,680. dzh_ord held 
 each order port 42,655, each feed port 11,200, the twelve host buffer arrays 50,172, the eight
 session queues 43,592, dzh_ord_sess 21,405, dzh_ord_tmpl 19,905, dzh_ord_log 12,526, dzh_ord_txi
 8,313 and dzh_ord_verdict 6,695. Feed ports now send raw frames only, which brings each feed port
-to 1,928 gates and dzh_ord to 297,946. No array of either unit that is read later than the cycle
-it is addressed is over the 4,096-bit macro threshold, so none moved into a RAM wrapper.
+to 1,928 gates and dzh_ord to 297,946. Every remaining array of the two units is under the
+4,096-bit macro threshold or is read in the cycle it is addressed, so none moved into a RAM
+wrapper. The twelve host buffers would shrink only if merged into macros.
 
 Layout
 ------

@@ -154,10 +154,10 @@ the cells between the launch and capture points of the worst path.
      - ``dec.pre`` input to a bank write buffer entry of ``g_venue[1].u_instr``
    * - dzh_ord
      - ``u_ord``
-     - 477,838
-     - 64,892
-     - 668.6
-     - 28
+     - 440,743
+     - 60,914
+     - 558.2
+     - 30
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -184,9 +184,8 @@ the cells between the launch and capture points of the worst path.
 Area includes the fakeram macros at their Liberty area. The rows of dzh_parse, dzh_risk,
 dzh_ord and dzh_pcs_tx were measured again with ``make synth-<unit>`` after their latest
 changes. dzh_risk now holds two copies of every bank, so its macro area doubled, and it misses
-the 300 ps margin. dzh_ord grew with the 16-byte TX datapath and keeps a combinational path of
-28 levels from its ``risk`` inputs back to ``risk.tx_start``, which the unit timing covers only
-through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
+the 300 ps margin. dzh_ord keeps a combinational path from its ``risk`` inputs back to
+``risk.tx_start``, which the unit timing covers only through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
 ``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
 from the earlier run. The dzh_feed row was measured by ``make synth-feed`` after the line's read
 queue became a ring with the payload room kept in a register. It meets the clock but falls 33 ps
@@ -197,8 +196,9 @@ The dzh_risk row predates the move of the two-copy bank logic into ``dzh_copy_pa
 ``make synth-risk`` after that move gave 355,438 cells and -35.9 ps over 50 levels, from a
 decision tag bit of ``dec.dec`` through a chain of fanout buffers to ``u_check.item_s1``. Later
 changes read the notional limit, position and notional one cycle after the tag, which cuts the
-bits each tag bit selects from 329 to 169 per entry, and have not been synthesized. The
-combinational path of dzh_ord to ``risk.tx_start`` remains.
+bits each tag bit selects from 329 to 169 per entry, and have not been synthesized. The dzh_ord
+row was measured by ``make synth-ord`` after its feed ports were reduced to raw frames. Its
+combinational path of 30 levels from ``risk.order`` to ``risk.tx_start`` remains.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7

@@ -140,7 +140,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | `feed_ab_full` fails | With 32 KiB lines a gap is released for a full line only while packets still arrive behind it, so the last gaps of this mix each wait out the 100,000-cycle hold and the run ends on its watchdog. Its checks pass after about 2.5 million cycles. |
 | dzh_feed timing margin | Worst slack 267.2 ps before placement (`make synth-feed`), short of the 300 ps margin, on a 45-level path from the `first` bit of `line_b.payload` to the read queue count of `u_line_b`. |
 | dzh_risk timing margin | Worst slack -35.9 ps before placement (`make synth-risk`) on a tree before the last risk changes, on a 50-level path from a decision tag bit of `dec.dec` through its fanout buffers to `u_check.item_s1`, against 113.6 ps before the write-buffer change. The later changes, which cut the bits each tag selects from 329 to 169 per entry, have not been synthesized. |
-| dzh_ord size and loop | 477,838 cells (`make synth-ord`) before the feed ports were reduced to raw frames, which has not been synthesized since. `risk.tx_start` is still driven combinationally from `risk.order`, because a bypassing order starts in its arrival cycle. Driving it from a flop, with dzh_risk taking frame starts a stage earlier, stopped the window check from limiting any order in `top_host_race_window`, for a reason not found, so that change was taken back. The loop through dzh_risk is not timed as a whole. |
+| dzh_ord size and loop | 440,743 cells (`make synth-ord`), down from 477,838 after the feed ports were reduced to raw frames, and still larger than a feed unit. `risk.tx_start` is still driven combinationally from `risk.order`, because a bypassing order starts in its arrival cycle. Driving it from a flop, with dzh_risk taking frame starts a stage earlier, stopped the window check from limiting any order in `top_host_race_window`, for a reason not found, so that change was taken back. The loop through dzh_risk is not timed as a whole. |
 | Old triggers | The order port keeps the verdicts of the last 64 frames of a trigger port. An abortable order triggered by a packet held longer than that is aborted, and so is the frame of an immediate order that waits in its queue while more than 63 frames of its trigger port end, as the specification states. |
 | Host frame delay at 25G | `large25_host_frames_o25` fails: 256-byte host frames on a 25G order port add up to 32 cycles to an order against one frame's wire time of 28.875 cycles (bound 29), because the next frame starts only in the cycle after the previous frame's end_commit and then passes the TX pipeline. At 10G the added delay is 70 cycles against 73. |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. The top-level abortable tests run without ppm offsets and only on the large build. |

@@ -147,11 +147,11 @@ the cells between the launch and capture points of the worst path.
      - ``book.valid`` input to ``dec.pre`` output
    * - dzh_risk
      - ``u_risk_unit``
-     - 349,818
-     - 478,019
-     - 113.6
-     - 47
-     - ``dec.pre`` input to a bank write buffer entry of ``g_venue[1].u_instr``
+     - 353,968
+     - 478,231
+     - -7.3
+     - 52
+     - ``dec.dec`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
      - 440,743
@@ -184,7 +184,7 @@ the cells between the launch and capture points of the worst path.
 Area includes the fakeram macros at their Liberty area. The rows of dzh_parse, dzh_risk,
 dzh_ord and dzh_pcs_tx were measured again with ``make synth-<unit>`` after their latest
 changes. dzh_risk now holds two copies of every bank, so its macro area doubled, and it misses
-the 300 ps margin. dzh_ord keeps a combinational path from its ``risk`` inputs back to
+the clock. dzh_ord keeps a combinational path from its ``risk`` inputs back to
 ``risk.tx_start``, which the unit timing covers only through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
 ``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
 from the earlier run. The dzh_feed row was measured by ``make synth-feed`` after the line's read
@@ -192,11 +192,11 @@ queue became a ring with the payload room kept in a register. It meets the clock
 short of the 300 ps margin, on a path from the payload input of a line through the walker's take
 to the read queue count. Before that change the unit failed by 86 ps.
 
-The dzh_risk row predates the move of the two-copy bank logic into ``dzh_copy_pair``. A run of
-``make synth-risk`` after that move gave 355,438 cells and -35.9 ps over 50 levels, from a
-decision tag bit of ``dec.dec`` through a chain of fanout buffers to ``u_check.item_s1``. Later
-changes read the notional limit, position and notional one cycle after the tag, which cuts the
-bits each tag bit selects from 329 to 169 per entry, and have not been synthesized. The dzh_ord
+The dzh_risk row was measured by ``make synth-risk`` after the two-copy bank logic moved into
+``dzh_copy_pair`` and the notional limit, position and notional were read one cycle after the
+decision tag. It fails by 7 ps on a path from a tag bit of ``dec.dec`` through its fanout to the
+first check stage. Before these changes the unit had 113.6 ps over 47 levels, from ``dec.pre`` to
+a bank write buffer entry, and neither figure reaches the 300 ps margin. The dzh_ord
 row was measured by ``make synth-ord`` after its feed ports were reduced to raw frames. Its
 combinational path of 30 levels from ``risk.order`` to ``risk.tx_start`` remains.
 

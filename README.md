@@ -116,7 +116,7 @@ Every figure below was printed by a test of `make test` (select one with
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 27 killed, 2 shown equivalent, 1 waived | `make mutants` |
 | A/B arbitration model | 861,586 states, no error | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_feed and dzh_risk miss the 300 ps margin (see known issues) | `make synth-<unit>` |
+| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the clock and dzh_feed the 300 ps margin (see known issues) | `make synth-<unit>` |
 
 The longer runs of `make test-long` below were made on the tree before the last changes to
 dzh_risk, dzh_ord and the feed line's read queue, and have not been repeated since.
@@ -139,7 +139,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | `large_random` misses REJ_LOG | On the merged tree the 50-slot log stall of this seed no longer fills the order log before the stall ends, so no decision is rejected with REJ_LOG and the test's coverage check fails. Every order, reject and invariant check of the run passes. |
 | `feed_ab_full` fails | With 32 KiB lines a gap is released for a full line only while packets still arrive behind it, so the last gaps of this mix each wait out the 100,000-cycle hold and the run ends on its watchdog. Its checks pass after about 2.5 million cycles. |
 | dzh_feed timing margin | Worst slack 267.2 ps before placement (`make synth-feed`), short of the 300 ps margin, on a 45-level path from the `first` bit of `line_b.payload` to the read queue count of `u_line_b`. |
-| dzh_risk timing margin | Worst slack -35.9 ps before placement (`make synth-risk`) on a tree before the last risk changes, on a 50-level path from a decision tag bit of `dec.dec` through its fanout buffers to `u_check.item_s1`, against 113.6 ps before the write-buffer change. The later changes, which cut the bits each tag selects from 329 to 169 per entry, have not been synthesized. |
+| dzh_risk misses the clock | Worst slack -7.3 ps before placement (`make synth-risk`, 353,968 cells) on a 52-level path from a decision tag bit of `dec.dec` through its fanout to `u_check.item_s1`. The best figure, 113.6 ps, was that of the RTL before the bank logic moved into `dzh_copy_pair` and the limit reads were retimed; two attempts at the 300 ps margin have not reached it. |
 | dzh_ord size and loop | 440,743 cells (`make synth-ord`), down from 477,838 after the feed ports were reduced to raw frames, and still larger than a feed unit. `risk.tx_start` is still driven combinationally from `risk.order`, because a bypassing order starts in its arrival cycle. Driving it from a flop, with dzh_risk taking frame starts a stage earlier, stopped the window check from limiting any order in `top_host_race_window`, for a reason not found, so that change was taken back. The loop through dzh_risk is not timed as a whole. |
 | Old triggers | The order port keeps the verdicts of the last 64 frames of a trigger port. An abortable order triggered by a packet held longer than that is aborted, and so is the frame of an immediate order that waits in its queue while more than 63 frames of its trigger port end, as the specification states. |
 | Host frame delay at 25G | `large25_host_frames_o25` fails: 256-byte host frames on a 25G order port add up to 32 cycles to an order against one frame's wire time of 28.875 cycles (bound 29), because the next frame starts only in the cycle after the previous frame's end_commit and then passes the TX pipeline. At 10G the added delay is 70 cycles against 73. |

@@ -136,7 +136,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| `large_random` misses REJ_LOG | On the merged tree the 50-slot log stall of this seed no longer fills the order log before the stall ends, so no decision is rejected with REJ_LOG and the test's coverage check fails. Every order, reject and invariant check of the run passes. |
+| `large_random` misses REJ_LOG | With seed 1 the 50-slot log stall of this test no longer fills the order log before the stall ends, so no decision is rejected with REJ_LOG and the test's coverage check fails. Every order, reject and invariant check of the run passes. |
 | `feed_ab_full` fails | With 32 KiB lines a gap is released for a full line only while packets still arrive behind it, so the last gaps of this mix each wait out the 100,000-cycle hold and the run ends on its watchdog. Its checks pass after about 2.5 million cycles. |
 | dzh_feed timing margin | Worst slack 267.2 ps before placement (`make synth-feed`), short of the 300 ps margin, on a 45-level path from the `first` bit of `line_b.payload` to the read queue count of `u_line_b`. |
 | dzh_risk misses the clock | Worst slack -7.3 ps before placement (`make synth-risk`, 353,968 cells) on a 52-level path from a decision tag bit of `dec.dec` through its fanout to `u_check.item_s1`. The best figure, 113.6 ps, was that of the RTL before the bank logic moved into `dzh_copy_pair` and the limit reads were retimed; two attempts at the 300 ps margin have not reached it. |
@@ -144,7 +144,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Old triggers | The order port keeps the verdicts of the last 64 frames of a trigger port. An abortable order triggered by a packet held longer than that is aborted, and so is the frame of an immediate order that waits in its queue while more than 63 frames of its trigger port end, as the specification states. |
 | Host frame delay at 25G | `large25_host_frames_o25` fails: 256-byte host frames on a 25G order port add up to 32 cycles to an order against one frame's wire time of 28.875 cycles (bound 29), because the next frame starts only in the cycle after the previous frame's end_commit and then passes the TX pipeline. At 10G the added delay is 70 cycles against 73. |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. The top-level abortable tests run without ppm offsets and only on the large build. |
-| Abortable release margin | The margins of 10 and 8 cycles follow the RX PCS latency figures and are checked against the unit testbench's RX model only. |
+| Abortable release margin | The margins of 10 and 8 cycles follow the RX PCS latency figures. They are checked at +-100 ppm against the unit testbench's RX model only, because the top-level abortable tests run without ppm offsets. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. |
 | 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. At 25G the 20,000-frame run passed on the tree before the last RTL changes. |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |

@@ -96,10 +96,12 @@ def build(key, test, out_dir, jobs):
         if result.returncode == 0:
             # Verilator inlines every testbench task into the initial block that calls it, and gcc
             # takes over ten minutes to optimize such a function, so files holding one build at -O0,
-            # without the precompiled header made at -O1.
+            # without the precompiled headers made at -O1.
             slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
                     if longest_function(p) > LONG_FUNCTION]
-            (obj / "long_functions.mk").write_text("".join(f"{name}: CPPFLAGS += -O0\n{name}: VK_PCH_I_FAST =\n" for name in slow))
+            rules = [f"{name}: CPPFLAGS += -O0\n{name}: VK_PCH_I_FAST =\n{name}: VK_PCH_I_SLOW =\n"
+                     for name in slow]
+            (obj / "long_functions.mk").write_text("".join(rules))
             make = ["make", "-C", str(obj), "-f", f"V{test.top}.mk", "-f", "long_functions.mk", "-j", str(jobs)]
             result = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return key, result.returncode == 0 and (obj / "sim").exists(), time.time() - start, log

@@ -77,6 +77,7 @@ package dzh_pkg;
   localparam int PRICE_W = 32;
   localparam int QTY_W = 32;
   localparam int KEY_W = 32;
+  localparam int NOTIONAL_W = 64;
   localparam int MSG_TAG_W = 4;
 
   // feed decoder
@@ -209,6 +210,15 @@ package dzh_pkg;
   localparam int TCP_PSH = 3;
   localparam int TCP_ACK = 4;
 
+  // trigger frame verdict state carried with a message and its decisions
+  //   GOOD only when the packet was accepted after its own good verdict,
+  //   PENDING for a packet accepted cut-through; BAD is set only by ord
+  typedef enum logic [1:0] {
+    VSTATE_PENDING = 2'd0,
+    VSTATE_GOOD    = 2'd1,
+    VSTATE_BAD     = 2'd2
+  } dzh_vstate_e;
+
   // book update of a message type, from the feed template: BID and ASK
   // take price and quantity from field slots 1 and 2, TRADE sets the last
   // trade from slots 1 and 2, QUOTE sets bid from 1 and 2 and ask from 3 and 4
@@ -242,6 +252,7 @@ package dzh_pkg;
     logic [NUM_SLOTS-1:0][FIELD_W-1:0] field;
     logic [PORT_W-1:0]                 port;
     logic [FRAME_ID_W-1:0]             frame_id;
+    dzh_vstate_e                       vstate;
     logic [TS_W-1:0]                   rx_ts;
   } dzh_msg_slot_t;
 
@@ -263,6 +274,7 @@ package dzh_pkg;
   } dzh_side_e;
 
   // trading decision, trig to risk
+  //   notional is the magnitude of price times qty, formed in trig
   typedef struct packed {
     logic                      valid;
     logic [VENUE_W-1:0]        venue;
@@ -273,10 +285,12 @@ package dzh_pkg;
     dzh_side_e                 side;
     logic signed [PRICE_W-1:0] price;
     logic [QTY_W-1:0]          qty;
+    logic [NOTIONAL_W-1:0]     notional;
     logic [SEQ_W-1:0]          seq;
     logic [KEY_W-1:0]          key;
     logic [PORT_W-1:0]         trig_port;
     logic [FRAME_ID_W-1:0]     trig_frame;
+    dzh_vstate_e               trig_vstate;
     logic [TS_W-1:0]           rx_ts;
   } dzh_decision_t;
 

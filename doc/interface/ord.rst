@@ -32,22 +32,31 @@ released for sending as follows:
    * - MODE_IMMEDIATE
      - At once.
    * - MODE_ABORTABLE
-     - In the release cycle given under Abortable release, or once the trigger frame (trig_port,
-       trig_frame) has a good verdict if that comes first. A bad verdict before the release drops
-       the order from its queue without sending it.
+     - In the release cycle given under Abortable release, or once the trigger state of the
+       order is VSTATE_GOOD if that comes first. A VSTATE_BAD trigger state before the release
+       drops the order from its queue without sending it.
 
 The mode is the one that comes with the order on risk.order and is latched when the order is
-taken, so a mode change of the session in risk applies to later orders only. The trigger verdict
-is looked up in a history of the last 64 verdicts of each feed port. Frame
-ids of a port are assumed to be consecutive. An order whose trigger frame is more than 63 frames
-older than the latest verdict of that port counts as having a bad verdict. This holds in both
-modes, so an immediate order that waits in its queue while more than 63 frames of its trigger port
-end is aborted at its last FCS block and logged TXS_ABORTED, although its trigger frame was good.
+taken, so a mode change of the session in risk applies to later orders only.
 
-A port can start a frame in a cycle when no frame of its own is in progress. A frame is in
-progress from its start until the cycle in which tx.end_commit of the port pulses, so the next
-frame starts at the earliest in the cycle after end_commit. When a port can start, it picks, in
-this order:
+A frame can no longer be aborted once it has started if it is a host frame, or an order frame
+whose trigger state was VSTATE_GOOD in its start cycle. Every other order frame is abortable
+until its end_commit. A port can start a frame in cycle t when all of these hold:
+
+#. Every beat of the previous frame of the port has been taken by pcs_tx (valid and ready) in
+   cycle t or earlier.
+#. If the previous frame is abortable, its tx.end_commit has pulsed in a cycle before t.
+#. Of the frames started on the port before cycle t, at most one has not yet had its
+   tx.end_commit in a cycle before t.
+
+tx.end_commit pulses of a port belong to its started frames in start order. Behind a frame that
+can no longer be aborted, the next frame therefore starts as soon as the last beat of that frame
+has been taken, and pcs_tx takes its first beat before the last block of the previous frame has
+committed. Its start block then waits inside pcs_tx for the inter-frame gap and the deficit idle
+count only. Behind an abortable frame the next frame starts at the earliest in the cycle after
+end_commit, so the abort of a frame is settled before the next frame of its port allocates.
+
+When a port can start, it picks, in this order:
 
 #. The oldest released order among the heads of the session queues of the port. Orders are
    aged by the cycle and lane in which they left risk.
@@ -58,12 +67,38 @@ this order:
    frame is ready once risk has granted it, a raw frame once it is stored.
 
 An order that cannot start at once joins its session queue. Orders of one session leave in the
-order they came from risk. Because a frame is never interrupted, a host frame delays an order
-by at most its own frame time plus the cycle that follows its end_commit.
+order they came from risk. Because a frame is never interrupted and a host frame can never be
+aborted, a host frame of L bytes delays the start block of an order that waits behind it by at
+most its own time on the line, which is 66 x ceil((max(L, 60) + 24) / 8) / W cycles with W the
+TX word width of the port (28.875 cycles for 256 bytes at 25G).
 
-An abortable order at the head of its queue whose trigger verdict is bad is dropped in a cycle in
-which its port starts no order frame. risk.queue_pop of a session pulses in the cycle in which one
-of its orders starts, bypasses its queue or is dropped.
+An abortable order at the head of its queue whose trigger state is VSTATE_BAD is dropped in a
+cycle in which its port starts no order frame. risk.queue_pop of a session pulses in the cycle
+in which one of its orders starts, bypasses its queue or is dropped.
+
+Trigger verdict state
+^^^^^^^^^^^^^^^^^^^^^
+
+Every order carries the verdict state of its trigger frame (trig_port, trig_frame) as a
+dzh_vstate_e. It arrives as dec.trig_vstate, which is VSTATE_GOOD when the trigger packet was
+accepted after its own good verdict and VSTATE_PENDING otherwise. The state then changes only
+from VSTATE_PENDING to VSTATE_GOOD or VSTATE_BAD, and never again after that.
+
+dzh_ord keeps the recent verdicts of each feed port in a table of 64 entries indexed by
+frame_id bits 5:0, each holding the full frame id and the verdict. An order taken from
+risk.order in cycle A with VSTATE_PENDING is stamped from the entry of its trigger frame when
+the entry holds trig_frame, and from a verdict of its trigger frame on rxinfo.verdict in cycle A
+itself. Sixty-four frames of a feed port last more than 500 cycles even at 25G, far longer than the
+path from a verdict to the queue write, so no verdict is lost between its broadcast and the queue
+write.
+
+After that, every verdict on rxinfo.verdict in a cycle V sets the state of every order still in
+VSTATE_PENDING whose (trig_port, trig_frame) equals its (port, frame_id), from cycle V + 1. This
+holds wherever the order is: in its session queue, in flight or waiting for its log records. An
+order therefore keeps its verdict however long it waits, and the number of frames that its
+trigger port receives meanwhile does not matter. Only the state decides release, drop, abort and
+log status. A frame cut by lock loss or rx_rst has a bad verdict (VERDICT_CUT) and is handled in
+the same way as a bad FCS.
 
 Abortable release
 ^^^^^^^^^^^^^^^^^
@@ -84,8 +119,8 @@ carried trig_frame, and r, the value of rxinfo.rx_bytes in cycle A - 1. The earl
     S = A + max(2, ceil((c x R + 640 K) / 640) - D),  R = max(0, F - r)
 
 with L and W taken from the template and the order port rate in the cycle of the start. The
-order is released from cycle S, or from V + 2 if its good verdict is on rxinfo.verdict in a cycle
-V before that, and starts as soon as its port picks it.
+order is released from cycle S, or from V + 2 if its trigger state becomes VSTATE_GOOD by a
+verdict on rxinfo.verdict in a cycle V before that, and starts as soon as its port picks it.
 
 .. list-table::
    :header-rows: 1
@@ -113,10 +148,10 @@ The rate of a port is the RATE bit of the CTRL register of its RX PCS. dzh_ord k
 it for every port, taken from every write to that address, and uses 10G after core_rst and in
 the small build.
 
-An order whose trigger frame end is not known waits for the verdict. When the trigger frame has
-already ended, the order starts in A + 2 after a good verdict and is dropped after a bad one,
-with status TXS_ABORTED. A frame cut by lock loss or rx_rst has a bad verdict (VERDICT_CUT) and
-is handled in the same way as a bad FCS. The template length and the port rate are read again
+An order whose trigger frame end is not known waits for its trigger state to leave
+VSTATE_PENDING. An order whose state is VSTATE_GOOD when it is taken in cycle A, as it arrived
+or as stamped in that cycle, starts in A + 2 at the earliest. One whose state is VSTATE_BAD is
+dropped with status TXS_ABORTED. The template length and the port rate are read again
 in every cycle for the head of the queue, so a template commit or rate change while the order
 waits is taken into account. Orders of one session leave in order, so an immediate order behind
 a waiting abortable order of its own session waits for it. Orders of the other sessions of the
@@ -142,8 +177,10 @@ give 16 bytes per cycle, which is more than the 9.7 bytes per cycle that 25G tak
      - S + 1
    * - Host frame started in cycle S
      - S + 2
-   * - Abortable order whose good verdict is on rxinfo.verdict in cycle V
+   * - Abortable order whose state becomes VSTATE_GOOD by a verdict in cycle V
      - V + 3 at the earliest (start in V + 2)
+   * - Abortable order taken in cycle A with VSTATE_GOOD
+     - A + 3 at the earliest (start in A + 2)
    * - Abortable order released by the rule in cycle S
      - S + 1
 
@@ -157,27 +194,36 @@ and, for a host frame, host set. The payload length of a template must equal the
 risk holds for the session. Sequence numbers are modulo 2^32 and IPv4 IDs modulo 2^16.
 
 When the frame ends with tx.end_aborted, SND_NXT goes back by the payload length and the IPv4 ID
-by one, both visible from the cycle after end_commit. Because the next frame of the port starts only after that cycle,
-the sequence space of a session stays contiguous across orders, host frames and aborts.
+by one, both visible from the cycle after end_commit. Only an abortable frame can end this way,
+and the next frame of the port starts only after that cycle, so the returned range is always the
+last one allocated on the port. A session host frame always leaves on its session's own order
+port (see Host frames), so the sequence space of a session stays contiguous across orders, host
+frames and aborts.
 
 Abort
 ^^^^^
 
-While an order frame is in progress, its trigger verdict is looked up in every cycle.
-tx.abort_req of the port is asserted from a flop until the end_commit cycle of the frame:
+tx.abort_req of the port is asserted from a flop for an abortable order frame until its
+end_commit cycle:
 
-* from the second cycle after a bad verdict is on rxinfo.verdict, for immediate and abortable
-  orders alike,
-* from cycle T + 1 + D (as under Abortable release) for an abortable order whose verdict is
-  still unknown in cycle T + D. Such a frame is counted in PENDING_ABORTS of the port. The
+* from V + 2 for a bad verdict on rxinfo.verdict in a cycle V from its start cycle on, and from
+  S + 2 for a frame that starts in cycle S with VSTATE_BAD, for immediate and abortable orders
+  alike,
+* from cycle T + 1 + D (as under Abortable release) for an abortable order whose state is still
+  VSTATE_PENDING in cycle T + D. Such a frame is counted in PENDING_ABORTS of the port. The
   release rule makes this impossible for a good trigger frame received within 100 ppm.
+
+pcs_tx samples tx.abort_req for whichever frame has its last FCS block waiting. When an abortable
+frame started behind a frame that can no longer be aborted, its request is therefore held back
+until the cycle after the end_commit of that earlier frame. Its own last FCS block comes at least
+eight blocks later, so the delay never costs an abort.
 
 pcs_tx aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V
 aborts a frame whose end_commit comes in V + 3 or later. An immediate order is never delayed by
 its trigger. If its bad verdict arrives while its frame is still being sent and in time, the
 frame is aborted (TXS_ABORTED). If the verdict comes later, or after the frame has ended, the
 frame goes out whole and the order is logged as TXS_UNCONFIRMED. Host frames are never aborted by
-dzh_ord.
+dzh_ord, and neither is an order frame whose trigger state was VSTATE_GOOD in its start cycle.
 
 Frame contents
 ^^^^^^^^^^^^^^
@@ -458,9 +504,15 @@ A frame is discarded when stored, counted in TXI_DISCARDS and, for a session fra
 reason REJ_NONE, when any of these holds:
 
 * PORT is not a port of the build, or the frame has no bytes or more than 256.
-* A session frame names a feed port, a session that is not enabled or a session of another
-  port, or has IP_OFS odd or below 14, TCP_OFS odd or below IP_OFS + 20, or fewer than
-  TCP_OFS + 20 bytes.
+* A session frame names a feed port or a session that is not enabled, or has IP_OFS odd or
+  below 14, TCP_OFS odd or below IP_OFS + 20, or fewer than TCP_OFS + 20 bytes.
+
+A session frame always leaves on its session's own order port, because sequence numbers are
+allocated in start order per port. A session frame that passes the checks above but names an
+order port other than the PORT of its session is refused when stored. Its buffer is freed
+without a window reservation, a FEV_HOST_REFUSED event is sent with reason REJ_NONE, and the
+frame is counted in PORT_REFUSED instead of TXI_DISCARDS. Such a refusal is not sticky, because
+risk never sees the frame.
 
 The frames of one port are sent in the order they were stored. A session frame that waits for
 its grant holds back a raw frame stored after it on the same port.
@@ -471,8 +523,8 @@ Order log
 When an order has ended, dzh_ord sends its copy record and then its status record on
 hostq.log_beat, back to back with no other beat in between. Both records use tkeep all ones and
 set tlast on their last beat. An order has ended when its frame has passed end_commit with
-end_aborted, when its frame has passed end_commit and its trigger verdict is known, or when it
-was dropped from its queue. The status is:
+end_aborted, when its frame has passed end_commit and its trigger state is no longer
+VSTATE_PENDING, or when it was dropped from its queue. The status is:
 
 .. list-table::
    :header-rows: 1
@@ -483,9 +535,9 @@ was dropped from its queue. The status is:
    * - TXS_ABORTED
      - The frame ended with end_aborted, or the order was dropped from its queue.
    * - TXS_UNCONFIRMED
-     - The frame was sent whole and its trigger verdict, bad, came too late to abort it.
+     - The frame was sent whole and its trigger state is VSTATE_BAD.
    * - TXS_SENT
-     - The frame was sent and its trigger verdict is good.
+     - The frame was sent whole and its trigger state is VSTATE_GOOD.
 
 Each order port holds eight ended or sending orders whose records have not yet been taken by the
 log, in start order. In any cycle the log takes the oldest ended order of every port into a
@@ -635,9 +687,11 @@ wrap and are cleared by core_rst.
    * - ord_port ABORTS
      - Frames that ended with end_aborted.
    * - ord_port PENDING_ABORTS
-     - Abortable order frames aborted because their trigger verdict was still unknown.
+     - Abortable order frames aborted because their trigger state was still VSTATE_PENDING.
    * - ord TXI_DISCARDS
      - Host frames discarded when stored.
+   * - ord PORT_REFUSED
+     - Session host frames refused because they name another order port than their session's.
    * - ord REFUSED
      - Session host frames refused by risk.
    * - ord LOG_ORDERS
@@ -650,7 +704,7 @@ Reset
 ^^^^^
 
 core_rst clears the queues, the host frame buffers, the session enables, the template valid
-flags, the verdict history and every counter, and stops any frame in progress. hostq.txi_ready
+flags, the verdict table and every counter, and stops any frame in progress. hostq.txi_ready
 and every output valid is low during reset. The first beat on hostq.txi_beat can be taken in
 the first cycle after reset, and an order on risk.order is taken from that cycle on as well.
 

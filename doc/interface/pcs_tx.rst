@@ -69,9 +69,15 @@ The rules for the source are:
   which ``fcs_waiting`` is asserted, and it is ignored in all other cycles.
 
 ``ready`` for the first beat of a frame is asserted once the previous frame has been fully turned
-into blocks. The gap to the previous frame is kept by holding the start block at the gearbox
-input, not by holding ``ready`` low. A frame offered early therefore waits inside dzh_pcs_tx.
+into blocks, which is usually well before its last block is committed. The gap to the previous
+frame is kept by holding the start block at the gearbox input, not by holding ``ready`` low. A
+frame offered early therefore waits inside dzh_pcs_tx, and its start block is loaded at the first
+block boundary that the gap and the deficit idle count allow, exactly as for a frame offered
+later. dzh_ord offers a frame this early only behind a frame that can no longer be aborted.
 ``ready`` is low while ``core_rst`` is asserted.
+
+``abort_req`` applies to whichever frame has its last FCS block waiting. While the last FCS block
+of an earlier frame can still wait, the source must not assert ``abort_req`` for a later frame.
 
 Inside a frame, ``ready`` is asserted while the block queue in front of the gearbox has room.
 The queue fills in the first few cycles of a frame, after which beats are taken at the block rate

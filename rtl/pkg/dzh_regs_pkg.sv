@@ -183,6 +183,8 @@ package dzh_regs_pkg;
   localparam int ORD_ERRORS_QUEUE_OVERFLOW_W = 1;
   localparam int ORD_ERRORS_HOLD_OVERFLOW_LSB = 1;
   localparam int ORD_ERRORS_HOLD_OVERFLOW_W = 1;
+  localparam logic [15:0] ORD_PORT_REFUSED = 16'h0210;
+  localparam logic [31:0] ORD_PORT_REFUSED_RESET = 32'h00000000;
 
   // ord_port
   localparam logic [15:0] ORD_PORT_BLOCK = 16'h00c0;

@@ -91,11 +91,14 @@ module dzh_ord
   logic                                                   txi_event_taken;
   logic           [                1:0]                   txi_discard;
   logic                                                   txi_refuse;
+  logic                                                   txi_port_refuse;
 
-  // verdict history
-  logic                                                   verdict_seen      [ NUM_FEED_PORTS];
-  logic           [     FRAME_ID_W-1:0]                   verdict_last      [ NUM_FEED_PORTS];
-  logic           [        HISTORY-1:0]                   verdict_good      [ NUM_FEED_PORTS];
+  // trigger verdicts
+  dzh_verdict_t   [ NUM_FEED_PORTS-1:0]                   feed_verdict;
+  logic           [     RISK_LANES-1:0][      PORT_W-1:0] lane_trig_port;
+  logic           [     RISK_LANES-1:0][  FRAME_ID_W-1:0] lane_trig_frame;
+  dzh_vstate_e    [     RISK_LANES-1:0]                   lane_trig_vstate;
+  dzh_vstate_e    [     RISK_LANES-1:0]                   lane_stamped;
   logic                                                   end_known         [ NUM_FEED_PORTS];
   logic           [     FRAME_ID_W-1:0]                   end_id            [ NUM_FEED_PORTS];
   logic           [         TIME_W-1:0]                   verdict_due       [ NUM_FEED_PORTS];
@@ -126,20 +129,31 @@ module dzh_ord
     end
   end
 
+  for (genvar p = 0; p < NUM_FEED_PORTS; p++) begin : g_feed_verdict
+    assign feed_verdict[p] = rxinfo.verdict[p];
+  end
+
+  for (genvar l = 0; l < RISK_LANES; l++) begin : g_lane_trig
+    assign lane_trig_port[l]   = risk.order[l].dec.trig_port;
+    assign lane_trig_frame[l]  = risk.order[l].dec.trig_frame;
+    assign lane_trig_vstate[l] = risk.order[l].dec.trig_vstate;
+  end
+
   dzh_ord_verdict u_verdict (
-      .clk      (clk),
-      .rst      (rst),
-      .verdict  (rxinfo.verdict),
-      .frame_end(rxinfo.frame_end),
-      .rx_bytes (rxinfo.rx_bytes),
-      .rate_25g (rate_25g[NUM_FEED_PORTS-1:0]),
-      .now      (now),
-      .seen     (verdict_seen),
-      .last_id  (verdict_last),
-      .good     (verdict_good),
-      .end_known(end_known),
-      .end_id   (end_id),
-      .due      (verdict_due)
+      .clk        (clk),
+      .rst        (rst),
+      .verdict    (rxinfo.verdict),
+      .frame_end  (rxinfo.frame_end),
+      .rx_bytes   (rxinfo.rx_bytes),
+      .rate_25g   (rate_25g[NUM_FEED_PORTS-1:0]),
+      .now        (now),
+      .query_port (lane_trig_port),
+      .query_frame(lane_trig_frame),
+      .query_state(lane_trig_vstate),
+      .stamped    (lane_stamped),
+      .end_known  (end_known),
+      .end_id     (end_id),
+      .due        (verdict_due)
   );
 
   for (genvar o = 0; o < NUM_ORDER_PORTS; o++) begin : g_rx
@@ -248,7 +262,8 @@ module dzh_ord
       .event_reason  (txi_event_reason),
       .event_taken   (txi_event_taken),
       .discard       (txi_discard),
-      .refuse        (txi_refuse)
+      .refuse        (txi_refuse),
+      .port_refuse   (txi_port_refuse)
   );
 
   // arrival age, the cycle stamp above the lane number
@@ -299,6 +314,7 @@ module dzh_ord
                 key: risk.order[l].dec.key,
                 trig_port: risk.order[l].dec.trig_port,
                 trig_frame: risk.order[l].dec.trig_frame,
+                vstate: lane_stamped[l],
                 rx_ts: risk.order[l].dec.rx_ts
             }
         };
@@ -322,8 +338,8 @@ module dzh_ord
   logic         [NUM_SESSIONS-1:0] session_bypass;
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
-    logic           [RISK_LANES-1:0] push;
-    verdict_state_t                  verdict;
+    logic        [RISK_LANES-1:0] push;
+    dzh_vstate_e                  vstate;
 
     always_comb begin
       session_pop[s] = 1'b0;
@@ -352,21 +368,14 @@ module dzh_ord
         .push      (push),
         .push_entry(lane_entry),
         .pop       (session_pop[s]),
+        .verdict   (feed_verdict),
         .head_valid(head_valid[s]),
         .head      (head_entry[s]),
         .empty     (queue_empty[s]),
         .overflow  (queue_overflow[s])
     );
 
-    always_comb begin
-      verdict = '0;
-      for (int p = 0; p < NUM_FEED_PORTS; p++) begin
-        if (head_entry[s].entry.trig_port == PORT_W'(p)) begin
-          verdict = verdict_lookup(verdict_seen[p], verdict_last[p], verdict_good[p],
-                                   head_entry[s].entry.trig_frame);
-        end
-      end
-    end
+    assign vstate = head_entry[s].entry.vstate;
 
     // release time of a timed head, checked for the next cycle with the template and rate
     // that a start in that cycle would use.
@@ -379,8 +388,8 @@ module dzh_ord
     assign slack = now + TIME_W'(CYCLE_UNITS) + TIME_W'(commit_wait) * TIME_W'(CYCLE_UNITS) -
         head_entry[s].deadline;
 
-    // the verdict of an abortable head is registered to keep the lookup off the start
-    // path, and a pop invalidates it because the next head has not been looked up yet
+    // the trigger state of a head is registered to keep it off the start path, and a pop
+    // invalidates it because the next head has not been seen yet
     logic verdict_good_q;
     logic verdict_bad_q;
     logic time_ok_q;
@@ -391,8 +400,8 @@ module dzh_ord
         verdict_bad_q <= 1'b0;
         time_ok_q <= 1'b0;
       end else begin
-        verdict_good_q <= head_valid[s] && !session_pop[s] && verdict.known && verdict.good;
-        verdict_bad_q <= head_valid[s] && !session_pop[s] && verdict.known && !verdict.good;
+        verdict_good_q <= head_valid[s] && !session_pop[s] && vstate == VSTATE_GOOD;
+        verdict_bad_q <= head_valid[s] && !session_pop[s] && vstate == VSTATE_BAD;
         time_ok_q <= head_valid[s] && !session_pop[s] && head_entry[s].timed && !slack[TIME_W-1];
       end
     end
@@ -472,6 +481,7 @@ module dzh_ord
         .buf_write_addr  (buf_write_addr),
         .buf_write_data  (buf_write_data),
         .lane_order      (risk.order),
+        .lane_entry      (lane_entry),
         .lane_bypass     (ORDER ? lane_bypass[O] : '0),
         .head_release    (ORDER ? head_release[O] : '0),
         .head_drop       (ORDER ? head_drop[O] : '0),
@@ -503,9 +513,7 @@ module dzh_ord
         .tmpl_read_en    (tmpl_read_en_p),
         .tmpl_read_addr  (tmpl_read_addr_p),
         .tmpl_read_data  (tmpl_read_data[O]),
-        .verdict_seen    (verdict_seen),
-        .verdict_last    (verdict_last),
-        .verdict_good    (verdict_good),
+        .verdict         (feed_verdict),
         .log_ready       (log_ready_p),
         .log_entry       (log_entry_p),
         .log_status      (log_status_p),
@@ -594,6 +602,7 @@ module dzh_ord
   logic [NUM_PORTS-1:0][31:0] pending_aborts;
   logic [         31:0]       txi_discards;
   logic [         31:0]       refused;
+  logic [         31:0]       port_refused;
   logic [         31:0]       log_orders;
   logic                       queue_error;
   logic                       hold_error;
@@ -606,6 +615,7 @@ module dzh_ord
       pending_aborts <= '0;
       txi_discards <= '0;
       refused <= '0;
+      port_refused <= '0;
       log_orders <= '0;
       queue_error <= 1'b0;
       hold_error <= 1'b0;
@@ -620,6 +630,7 @@ module dzh_ord
       end
       txi_discards <= txi_discards + 32'(txi_discard);
       refused <= refused + 32'(txi_refuse);
+      port_refused <= port_refused + 32'(txi_port_refuse);
       log_orders <= log_orders + 32'(log_order_done);
     end
   end
@@ -710,6 +721,7 @@ module dzh_ord
       case (read_addr)
         ORD_TXI_DISCARDS: read_value = txi_discards;
         ORD_REFUSED: read_value = refused;
+        ORD_PORT_REFUSED: read_value = port_refused;
         ORD_LOG_ORDERS: read_value = log_orders;
         ORD_ERRORS: read_value = {30'd0, hold_error, queue_error};
         default: ;

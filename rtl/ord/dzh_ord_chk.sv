@@ -6,6 +6,7 @@ module dzh_ord_chk
     input dzh_tx_beat_t tx_beat,
     input logic         tx_ready,
     input logic         tx_end_commit,
+    input logic         tx_abort_req,
     input logic         count_frame,
     input logic         alloc_valid,
     input logic         pop_valid,
@@ -13,22 +14,18 @@ module dzh_ord_chk
     input logic         hold_overflow
 );
 
-  logic in_frame;
-  logic open;
+  logic       in_frame;
+  logic [1:0] open;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       in_frame <= 1'b0;
-      open <= 1'b0;
+      open <= '0;
     end else begin
       if (tx_beat.valid && tx_ready) begin
         in_frame <= !tx_beat.last;
       end
-      if (count_frame) begin
-        open <= 1'b1;
-      end else if (tx_end_commit) begin
-        open <= 1'b0;
-      end
+      open <= open + 2'(count_frame) - 2'(tx_end_commit && open != '0);
     end
   end
 
@@ -59,9 +56,13 @@ module dzh_ord_chk
   assert property (@(posedge clk) disable iff (rst)
     tx_beat.valid |-> tx_beat.count != '0 && tx_beat.count <= COUNT_W'(TX_LANES));
 
-  // a frame, and with it an allocation, waits for the previous end_commit
-  start_after_end :
-  assert property (@(posedge clk) disable iff (rst) count_frame |-> !open);
+  // at most two frames wait for end_commit, and an abort request is never made while an
+  // older frame's last block may still be waiting
+  two_open :
+  assert property (@(posedge clk) disable iff (rst) count_frame |-> open <= 2'd1);
+
+  abort_oldest :
+  assert property (@(posedge clk) disable iff (rst) tx_abort_req |-> open <= 2'd1);
 
   alloc_at_start :
   assert property (@(posedge clk) disable iff (rst) alloc_valid |-> count_frame);

@@ -15,7 +15,8 @@ package dzh_ord_pkg;
   localparam int BEAT_IDX_W = 8 - LANE_IDX_W;
   localparam int WORD_IDX_W = 8 - $clog2(WORD_BYTES);
   localparam int QUEUE_DEPTH = 4;
-  localparam int HISTORY = 64;
+  localparam int VERDICT_ENTRIES = 64;
+  localparam int VERDICT_AW = $clog2(VERDICT_ENTRIES);
   localparam int LOG_HOLD = 8;
   localparam int AGE_W = 18;
   localparam int ORDER_PORT_W = (NUM_ORDER_PORTS > 1) ? $clog2(NUM_ORDER_PORTS) : 1;
@@ -74,6 +75,7 @@ package dzh_ord_pkg;
     logic [KEY_W-1:0]      key;
     logic [PORT_W-1:0]     trig_port;
     logic [FRAME_ID_W-1:0] trig_frame;
+    dzh_vstate_e           vstate;
     logic [TS_W-1:0]       rx_ts;
   } ord_entry_t;
 
@@ -108,11 +110,6 @@ package dzh_ord_pkg;
     logic [15:0]          tcp_sum;
     logic [15:0]          bytes;
   } host_desc_t;
-
-  typedef struct packed {
-    logic known;
-    logic good;
-  } verdict_state_t;
 
   function automatic int field_width(int f);
     case (f)
@@ -242,19 +239,20 @@ package dzh_ord_pkg;
     return once[15:0] + 16'(once[16]);
   endfunction
 
-  // trigger verdict from the per-port history
-  function automatic verdict_state_t verdict_lookup(logic seen, logic [FRAME_ID_W-1:0] last_id,
-                                                    logic [HISTORY-1:0] good,
-                                                    logic [FRAME_ID_W-1:0] frame);
-    verdict_state_t state;
-    logic [FRAME_ID_W-1:0] distance;
-    distance = last_id - frame;
-    state = '0;
-    if (seen && !distance[FRAME_ID_W-1]) begin
-      state.known = 1'b1;
-      state.good  = (distance < FRAME_ID_W'(HISTORY)) && good[frame[$clog2(HISTORY)-1:0]];
+  // a pending trigger state takes the verdict of its own frame when one is broadcast
+  function automatic dzh_vstate_e vstate_next(dzh_vstate_e state, logic [PORT_W-1:0] port,
+                                              logic [FRAME_ID_W-1:0] frame,
+                                              dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict);
+    dzh_vstate_e next;
+    next = state;
+    if (state == VSTATE_PENDING) begin
+      for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+        if (verdict[p].valid && port == PORT_W'(p) && verdict[p].frame_id == frame) begin
+          next = verdict[p].good ? VSTATE_GOOD : VSTATE_BAD;
+        end
+      end
     end
-    return state;
+    return next;
   endfunction
 
   // cycles from the first beat taken to the earliest load of the block with the last FCS byte,

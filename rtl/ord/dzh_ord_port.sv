@@ -29,6 +29,7 @@ module dzh_ord_port
 
     // orders arriving from risk and the session queue heads of this port
     input  dzh_order_t   [        RISK_LANES-1:0] lane_order,
+    input  queue_entry_t [        RISK_LANES-1:0] lane_entry,
     input  logic         [        RISK_LANES-1:0] lane_bypass,
     input  logic         [      NUM_SESSIONS-1:0] head_release,
     input  logic         [      NUM_SESSIONS-1:0] head_drop,
@@ -66,9 +67,7 @@ module dzh_ord_port
     input  logic      [       ROW_W-1:0]             tmpl_read_data,
 
     // trigger verdicts
-    input logic                  verdict_seen[NUM_FEED_PORTS],
-    input logic [FRAME_ID_W-1:0] verdict_last[NUM_FEED_PORTS],
-    input logic [   HISTORY-1:0] verdict_good[NUM_FEED_PORTS],
+    input dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
 
     // order log
     output logic           log_ready,
@@ -88,17 +87,7 @@ module dzh_ord_port
   localparam int LANE_W = $clog2(RISK_LANES);
   localparam int HOLD_W = $clog2(LOG_HOLD);
 
-  typedef enum logic [1:0] {
-    KIND_ORDER,
-    KIND_SESSION,
-    KIND_RAW
-  } frame_kind_e;
-
-  // frame in progress
-  logic                         in_progress;
-  frame_kind_e                  cur_kind;
-  logic        [ SESSION_W-1:0] cur_session;
-  logic        [          15:0] cur_bytes;
+  // frame being sent
   field_map_t                   cur_map;
   field_val_t                   cur_value;
   logic        [          15:0] cur_ip_csum;
@@ -121,8 +110,30 @@ module dzh_ord_port
   ord_entry_t                   start_entry;
   logic        [ SESSION_W-1:0] start_session;
   logic        [      HOLD_W:0] hold_count;
+  logic        [    HOLD_W-1:0] hold_write;
+  logic                         emitting;
 
-  assign can_start = !in_progress;
+  // frames started and not yet past end_commit, oldest first
+  typedef struct packed {
+    logic                 abortable;
+    logic                 order;
+    logic                 session_frame;
+    logic [SESSION_W-1:0] session;
+    logic [15:0]          bytes;
+    logic [HOLD_W-1:0]    hold_index;
+  } open_frame_t;
+
+  open_frame_t       open_frame [2];
+  open_frame_t       start_frame;
+  logic        [1:0] open_count;
+  logic              open_pop;
+  logic              beats_left;
+
+  // the next frame may start once the beats of the previous one are taken, and behind an
+  // abortable frame only after its end_commit, so that its abort is settled before the next
+  // allocation. Two open frames at most keep the end_commit bookkeeping small.
+  assign can_start = !beats_left &&
+      (open_count == 2'd0 || (open_count == 2'd1 && !open_frame[0].abortable));
   assign hold_room = 32'(hold_count) < LOG_HOLD;
 
   if (ORDER) begin : g_choose
@@ -179,22 +190,7 @@ module dzh_ord_port
       start_host ? host_desc.session : lane_order[lane].dec.session;
 
   // one queue head select serves the start and the drop of a head
-  always_comb begin
-    start_entry = head_entry[pop_session].entry;
-    if (start_lane) begin
-      start_entry.mode = lane_order[lane].mode;
-      start_entry.order_id = lane_order[lane].order_id;
-      start_entry.venue = lane_order[lane].dec.venue;
-      start_entry.instr = lane_order[lane].dec.instr;
-      start_entry.side = lane_order[lane].dec.side;
-      start_entry.price = lane_order[lane].dec.price;
-      start_entry.qty = lane_order[lane].dec.qty;
-      start_entry.key = lane_order[lane].dec.key;
-      start_entry.trig_port = lane_order[lane].dec.trig_port;
-      start_entry.trig_frame = lane_order[lane].dec.trig_frame;
-      start_entry.rx_ts = lane_order[lane].dec.rx_ts;
-    end
-  end
+  assign start_entry = start_lane ? lane_entry[lane].entry : head_entry[pop_session].entry;
 
   assign pop_valid = start_head || drop_head;
   assign pop_session = start_head ? head_session : drop_session;
@@ -245,23 +241,43 @@ module dzh_ord_port
 
   assign started_any = start_order || start_host;
 
+  assign open_pop = tx_end_commit && open_count != 2'd0;
+
+  always_comb begin
+    start_frame = '0;
+    start_frame.abortable = start_order && start_entry.vstate != VSTATE_GOOD;
+    start_frame.order = start_order;
+    start_frame.session_frame = start_order || host_session;
+    start_frame.session = start_session;
+    start_frame.bytes = start_order ? tmpl_bytes[start_session] : host_desc.bytes;
+    start_frame.hold_index = hold_write;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      in_progress <= 1'b0;
+      open_count <= '0;
+      beats_left <= 1'b0;
     end else begin
+      open_count <= open_count + 2'(started_any) - 2'(open_pop);
       if (started_any) begin
-        in_progress <= 1'b1;
-      end else if (tx_end_commit) begin
-        in_progress <= 1'b0;
+        beats_left <= 1'b1;
+      end else if (tx_beat.valid && tx_ready && tx_beat.last && !emitting) begin
+        beats_left <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (open_pop) begin
+      open_frame[0] <= open_frame[1];
+    end
     if (started_any) begin
-      cur_kind <= start_order ? KIND_ORDER : host_session ? KIND_SESSION : KIND_RAW;
-      cur_session <= start_session;
-      cur_bytes <= start_order ? tmpl_bytes[start_session] : host_desc.bytes;
+      open_frame[1'(open_count-2'(open_pop))] <= start_frame;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_any) begin
       cur_map <= start_map;
       cur_value <= start_value;
       cur_ip_csum <= start_order ? tmpl_ip_csum[start_session] : host_ip_csum;
@@ -284,11 +300,10 @@ module dzh_ord_port
   assign host_next = snd_nxt[host_desc.session] + 32'(host_desc.bytes);
   assign alloc_seq = start_order ? order_next[start_session] : host_next;
   assign alloc_ipid = ipid[start_session] + 16'd1;
-  assign return_valid = ORDER && tx_end_commit && tx_end_aborted && in_progress &&
-      cur_kind != KIND_RAW;
-  assign return_session = cur_session;
-  assign return_seq = snd_nxt[cur_session] - 32'(cur_bytes);
-  assign return_ipid = ipid[cur_session] - 16'd1;
+  assign return_valid = ORDER && open_pop && tx_end_aborted && open_frame[0].session_frame;
+  assign return_session = open_frame[0].session;
+  assign return_seq = snd_nxt[open_frame[0].session] - 32'(open_frame[0].bytes);
+  assign return_ipid = ipid[open_frame[0].session] - 16'd1;
 
   always_comb begin
     tx_start = '0;
@@ -333,7 +348,6 @@ module dzh_ord_port
   end
 
   // beats
-  logic                             emitting;
   logic       [BEAT_IDX_W-1:0]      next_index;
   logic                             load;
   logic       [  TX_LANES-1:0][7:0] raw;
@@ -458,6 +472,9 @@ module dzh_ord_port
         emitting <= start_fmt.length > 8'(TX_LANES);
       end else if (start_host) begin
         emitting <= 1'b1;
+        if (tx_ready) begin
+          tx_beat.valid <= 1'b0;
+        end
       end else if (load) begin
         tx_beat.valid <= 1'b1;
         if (next_index == last_index) begin
@@ -494,23 +511,24 @@ module dzh_ord_port
   assign host_release_buf = cur_host_buf;
 
   // log hold
-  hold_entry_t                 hold         [LOG_HOLD];
-  logic           [HOLD_W-1:0] hold_read;
-  logic           [HOLD_W-1:0] hold_write;
-  logic           [HOLD_W-1:0] hold_flight;
-  logic                        flight_order;
-  logic                        hold_push;
-  hold_entry_t                 push_entry;
-  verdict_state_t              head_verdict;
-  hold_entry_t                 head_hold;
+  hold_entry_t              hold         [LOG_HOLD];
+  logic        [HOLD_W-1:0] hold_read;
+  logic                     hold_push;
+  hold_entry_t              push_entry;
+  hold_entry_t              head_hold;
+  dzh_vstate_e              start_vstate;
 
   assign hold_push = ORDER && (start_order || drop_head);
+  assign start_vstate = vstate_next(
+      start_entry.vstate, start_entry.trig_port, start_entry.trig_frame, verdict
+  );
 
   always_comb begin
     logic [SESSION_W-1:0] push_session;
     push_session = drop_head ? drop_session : start_session;
     push_entry = '0;
     push_entry.entry = start_entry;
+    push_entry.entry.vstate = start_vstate;
     push_entry.session = push_session;
     push_entry.bytes = tmpl_bytes[push_session];
     push_entry.dropped = drop_head;
@@ -526,7 +544,6 @@ module dzh_ord_port
       hold_read <= '0;
       hold_write <= '0;
       hold_count <= '0;
-      flight_order <= 1'b0;
     end else begin
       if (hold_push) begin
         hold_write <= hold_write + HOLD_W'(1);
@@ -535,45 +552,45 @@ module dzh_ord_port
         hold_read <= hold_read + HOLD_W'(1);
       end
       hold_count <= hold_count + (HOLD_W + 1)'(hold_push) - (HOLD_W + 1)'(log_pop);
-      if (start_order) begin
-        flight_order <= 1'b1;
-      end else if (tx_end_commit) begin
-        flight_order <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
+    for (int h = 0; h < LOG_HOLD; h++) begin
+      hold[h].entry.vstate <= vstate_next(
+          hold[h].entry.vstate, hold[h].entry.trig_port, hold[h].entry.trig_frame, verdict
+      );
+    end
     if (hold_push) begin
       hold[hold_write] <= push_entry;
     end
-    if (start_order) begin
-      hold_flight <= hold_write;
-    end
-    if (tx_end_commit && flight_order) begin
-      hold[hold_flight].ended   <= 1'b1;
-      hold[hold_flight].aborted <= tx_end_aborted;
-      hold[hold_flight].tx_ts   <= tx_ts;
+    if (open_pop && open_frame[0].order) begin
+      hold[open_frame[0].hold_index].ended   <= 1'b1;
+      hold[open_frame[0].hold_index].aborted <= tx_end_aborted;
+      hold[open_frame[0].hold_index].tx_ts   <= tx_ts;
     end
   end
 
   assign head_hold = hold[hold_read];
 
-  // an order frame is aborted once its trigger verdict is known to be bad. An abortable one is
-  // also aborted when its verdict is still unknown in the cycle before the earliest commit of
-  // its last FCS block, counted from the cycle its first beat was taken. pcs_tx samples the
-  // request only while that block waits.
-  logic           [    PORT_W-1:0] flight_trig_port;
-  logic           [FRAME_ID_W-1:0] flight_trig_frame;
-  logic                            flight_abortable;
-  logic           [           8:0] flight_length;
-  verdict_state_t                  flight_verdict;
-  logic                            first_taken;
-  logic                            counting;
-  logic           [  COMMIT_W-1:0] commit_wait;
-  logic                            commit_next;
-  logic                            pending_now;
-  logic                            pending_abort;
+  // An abortable order frame is the newest open frame, because nothing starts behind it. It is
+  // aborted once its trigger state is bad, and an abortable-mode one also when its state is
+  // still pending in the cycle before the earliest commit of its last FCS block, counted from
+  // the cycle its first beat was taken. pcs_tx samples the request for whichever frame has its
+  // last FCS block waiting, so the request waits until any older open frame has committed.
+  logic        [    PORT_W-1:0] flight_trig_port;
+  logic        [FRAME_ID_W-1:0] flight_trig_frame;
+  logic                         flight_open;
+  logic                         flight_abortable;
+  logic        [           8:0] flight_length;
+  dzh_vstate_e                  flight_vstate;
+  logic                         flight_oldest;
+  logic                         first_taken;
+  logic                         counting;
+  logic        [  COMMIT_W-1:0] commit_wait;
+  logic                         commit_next;
+  logic                         pending_now;
+  logic                         pending_abort;
 
   always_ff @(posedge clk) begin
     if (start_order) begin
@@ -581,43 +598,45 @@ module dzh_ord_port
       flight_trig_frame <= start_entry.trig_frame;
       flight_abortable  <= start_entry.mode == MODE_ABORTABLE;
       flight_length     <= start_length;
+      flight_vstate     <= start_vstate;
+    end else begin
+      flight_vstate <= vstate_next(flight_vstate, flight_trig_port, flight_trig_frame, verdict);
     end
   end
 
-  always_comb begin
-    flight_verdict = '0;
-    for (int p = 0; p < NUM_FEED_PORTS; p++) begin
-      if (flight_trig_port == PORT_W'(p)) begin
-        flight_verdict =
-            verdict_lookup(verdict_seen[p], verdict_last[p], verdict_good[p], flight_trig_frame);
-      end
-    end
-  end
-
-  assign first_taken = flight_order && tx_beat.valid && tx_beat.first && tx_ready;
+  assign flight_oldest = (open_count == 2'd1 && !tx_end_commit) ||
+      (open_count == 2'd2 && tx_end_commit);
+  assign first_taken = flight_open && tx_beat.valid && tx_beat.first && tx_ready;
   assign commit_next = counting && commit_wait == COMMIT_W'(1);
-  assign pending_now = flight_order && commit_next && flight_abortable && !flight_verdict.known;
+  assign pending_now = flight_open && commit_next && flight_abortable &&
+      flight_vstate == VSTATE_PENDING;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      flight_open <= 1'b0;
       counting <= 1'b0;
       pending_abort <= 1'b0;
       tx_abort_req <= 1'b0;
     end else begin
-      if (start_order) begin
+      if (started_any) begin
+        flight_open <= start_frame.abortable;
+      end else if (open_pop && open_count == 2'd1) begin
+        flight_open <= 1'b0;
+      end
+      if (started_any) begin
         counting <= 1'b0;
       end else if (first_taken) begin
         counting <= 1'b1;
       end else if (commit_next) begin
         counting <= 1'b0;
       end
-      if (start_order) begin
+      if (started_any) begin
         pending_abort <= 1'b0;
       end else if (pending_now) begin
         pending_abort <= 1'b1;
       end
-      tx_abort_req <= flight_order && !tx_end_commit &&
-          ((flight_verdict.known && !flight_verdict.good) || pending_abort || pending_now);
+      tx_abort_req <= flight_open && flight_oldest &&
+          (flight_vstate == VSTATE_BAD || pending_abort || pending_now);
     end
   end
 
@@ -629,21 +648,11 @@ module dzh_ord_port
     end
   end
 
-  always_comb begin
-    head_verdict = '0;
-    for (int p = 0; p < NUM_FEED_PORTS; p++) begin
-      if (head_hold.entry.trig_port == PORT_W'(p)) begin
-        head_verdict = verdict_lookup(verdict_seen[p], verdict_last[p], verdict_good[p],
-                                      head_hold.entry.trig_frame);
-      end
-    end
-  end
-
   assign log_ready = ORDER && hold_count != '0 && head_hold.ended &&
-      (head_hold.dropped || head_hold.aborted || head_verdict.known);
+      (head_hold.dropped || head_hold.aborted || head_hold.entry.vstate != VSTATE_PENDING);
   assign log_entry = head_hold;
   assign log_status = (head_hold.dropped || head_hold.aborted) ? TXS_ABORTED :
-      head_verdict.good ? TXS_SENT : TXS_UNCONFIRMED;
+      (head_hold.entry.vstate == VSTATE_GOOD) ? TXS_SENT : TXS_UNCONFIRMED;
 
   // counters
   assign count_frame = started_any;

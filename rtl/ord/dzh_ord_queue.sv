@@ -7,6 +7,7 @@ module dzh_ord_queue
     input  logic         [RISK_LANES-1:0] push,
     input  queue_entry_t [RISK_LANES-1:0] push_entry,
     input  logic                          pop,
+    input  dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
     output logic                          head_valid,
     output queue_entry_t                  head,
     output logic                          empty,
@@ -31,7 +32,13 @@ module dzh_ord_queue
     end
   end
 
+  // waiting orders take the verdict of their trigger frame when it is broadcast
   always_ff @(posedge clk) begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      entries[e].entry.vstate <= vstate_next(
+          entries[e].entry.vstate, entries[e].entry.trig_port, entries[e].entry.trig_frame, verdict
+      );
+    end
     for (int lane = 0; lane < RISK_LANES; lane++) begin
       if (push[lane]) begin
         entries[slot[lane]] <= push_entry[lane];

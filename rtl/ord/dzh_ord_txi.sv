@@ -38,7 +38,8 @@ module dzh_ord_txi
     input  logic                        event_taken,
 
     output logic [1:0] discard,
-    output logic       refuse
+    output logic       refuse,
+    output logic       port_refuse
 );
 
   typedef enum logic [2:0] {
@@ -269,10 +270,12 @@ module dzh_ord_txi
   frame_ctx_t                    final_ctx;
   logic       [             8:0] final_length;
   logic                          final_ok;
+  logic                          final_other_port;
   logic       [            23:0] final_ip;
   logic       [            23:0] final_tcp;
   logic       [            15:0] final_bytes;
   logic                          session_ok;
+  logic                          port_match;
   logic       [ORDER_PORT_W-1:0] ctx_order_port;
 
   assign ctx_order_port = ORDER_PORT_W'(32'(total_ctx.port) - NUM_FEED_PORTS);
@@ -281,10 +284,10 @@ module dzh_ord_txi
     session_ok = 32'(total_ctx.port) >= NUM_FEED_PORTS &&
         32'(total_ctx.session) < NUM_SESSIONS &&
         session_enable[SESSION_AW'(total_ctx.session)] &&
-        session_port[SESSION_AW'(total_ctx.session)] == ctx_order_port &&
         !total_ctx.ip_ofs[0] && total_ctx.ip_ofs >= 8'd14 && !total_ctx.tcp_ofs[0] &&
         9'(total_ctx.tcp_ofs) >= 9'(total_ctx.ip_ofs) + 9'd20 &&
         total_length >= 9'(total_ctx.tcp_ofs) + 9'd20;
+    port_match = session_port[SESSION_AW'(total_ctx.session)] == ctx_order_port;
   end
 
   always_ff @(posedge clk) begin
@@ -299,7 +302,9 @@ module dzh_ord_txi
     final_ctx <= total_ctx;
     final_length <= total_length;
     final_ok <= !total_bad && total_length <= 9'(HOST_BYTES) &&
-        (!total_ctx.session_mode || session_ok);
+        (!total_ctx.session_mode || (session_ok && port_match));
+    final_other_port <= !total_bad && total_length <= 9'(HOST_BYTES) &&
+        total_ctx.session_mode && session_ok && !port_match;
     final_ip <= {ip_hi, 8'h00} + 24'(ip_lo);
     final_tcp <= {tcp_hi, 8'h00} + 24'(tcp_lo) + 24'd6 + 24'(total_length - 9'(total_ctx.tcp_ofs));
     final_bytes <= 16'(total_length) - 16'(total_ctx.tcp_ofs) - {10'd0, data_offset, 2'b00};
@@ -421,7 +426,9 @@ module dzh_ord_txi
     end
   end
 
-  assign discard = 2'(final_valid && !final_ok) +
+  // a session frame for another order port is refused rather than discarded, and counted apart
+  assign port_refuse = final_valid && final_other_port;
+  assign discard = 2'(final_valid && !final_ok && !final_other_port) +
       2'(take && txi_beat.tlast && (in_state == IN_DROP || (in_state == IN_HEADER && !header_port_ok)));
   logic unused;
   assign unused = ^{hostres_rsp.port, hostres_rsp.buffer};

@@ -2,33 +2,71 @@ module dzh_ord_verdict
   import dzh_pkg::*;
   import dzh_ord_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst,
-    input  dzh_verdict_t                        verdict  [     NUM_PORTS],
-    input  dzh_frame_end_t                      frame_end[     NUM_PORTS],
-    input  logic           [         OFS_W-1:0] rx_bytes [     NUM_PORTS],
-    input  logic           [NUM_FEED_PORTS-1:0] rate_25g,
-    input  logic           [        TIME_W-1:0] now,
-    output logic                                seen     [NUM_FEED_PORTS],
-    output logic           [    FRAME_ID_W-1:0] last_id  [NUM_FEED_PORTS],
-    output logic           [       HISTORY-1:0] good     [NUM_FEED_PORTS],
-    output logic                                end_known[NUM_FEED_PORTS],
-    output logic           [    FRAME_ID_W-1:0] end_id   [NUM_FEED_PORTS],
-    output logic           [        TIME_W-1:0] due      [NUM_FEED_PORTS]
+    input  logic                                           clk,
+    input  logic                                           rst,
+    input  dzh_verdict_t                                   verdict     [     NUM_PORTS],
+    input  dzh_frame_end_t                                 frame_end   [     NUM_PORTS],
+    input  logic           [            OFS_W-1:0]         rx_bytes    [     NUM_PORTS],
+    input  logic           [   NUM_FEED_PORTS-1:0]         rate_25g,
+    input  logic           [           TIME_W-1:0]         now,
+    input  logic           [       RISK_LANES-1:0][PORT_W-1:0] query_port,
+    input  logic           [       RISK_LANES-1:0][FRAME_ID_W-1:0] query_frame,
+    input  dzh_vstate_e    [       RISK_LANES-1:0]         query_state,
+    output dzh_vstate_e    [       RISK_LANES-1:0]         stamped,
+    output logic                                           end_known   [NUM_FEED_PORTS],
+    output logic           [       FRAME_ID_W-1:0]         end_id      [NUM_FEED_PORTS],
+    output logic           [           TIME_W-1:0]         due         [NUM_FEED_PORTS]
 );
 
-  localparam int HISTORY_AW = $clog2(HISTORY);
+  localparam int TAG_W = FRAME_ID_W - VERDICT_AW;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic             good;
+  } recent_t;
+
+  recent_t      [VERDICT_ENTRIES-1:0] recent[NUM_FEED_PORTS];
+  dzh_verdict_t [ NUM_FEED_PORTS-1:0] feed_verdict;
+
+  for (genvar p = 0; p < NUM_FEED_PORTS; p++) begin : g_feed
+    assign feed_verdict[p] = verdict[p];
+  end
+
+  // stamp a pending order from the table, or from a verdict of this cycle
+  for (genvar l = 0; l < RISK_LANES; l++) begin : g_query
+    recent_t found;
+
+    always_comb begin
+      found = '0;
+      for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+        if (query_port[l] == PORT_W'(p)) begin
+          found = recent[p][query_frame[l][VERDICT_AW-1:0]];
+        end
+      end
+    end
+
+    always_comb begin
+      stamped[l] = vstate_next(query_state[l], query_port[l], query_frame[l], feed_verdict);
+      if (query_state[l] == VSTATE_PENDING && found.valid &&
+          found.tag == query_frame[l][FRAME_ID_W-1:VERDICT_AW]) begin
+        stamped[l] = found.good ? VSTATE_GOOD : VSTATE_BAD;
+      end
+    end
+  end
 
   for (genvar p = 0; p < NUM_FEED_PORTS; p++) begin : g_port
     always_ff @(posedge clk) begin
       if (rst) begin
-        seen[p] <= 1'b0;
-        last_id[p] <= '0;
-        good[p] <= '0;
+        for (int e = 0; e < VERDICT_ENTRIES; e++) begin
+          recent[p][e].valid <= 1'b0;
+        end
       end else if (verdict[p].valid) begin
-        seen[p] <= 1'b1;
-        last_id[p] <= verdict[p].frame_id;
-        good[p][verdict[p].frame_id[HISTORY_AW-1:0]] <= verdict[p].good;
+        recent[p][verdict[p].frame_id[VERDICT_AW-1:0]] <= '{
+            valid: 1'b1,
+            tag: verdict[p].frame_id[FRAME_ID_W-1:VERDICT_AW],
+            good: verdict[p].good
+        };
       end
     end
 

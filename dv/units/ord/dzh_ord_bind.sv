@@ -5,6 +5,7 @@ module dzh_ord_bind;
       .tx_beat      (tx_beat),
       .tx_ready     (tx_ready),
       .tx_end_commit(tx_end_commit),
+      .tx_abort_req (tx_abort_req),
       .count_frame  (count_frame),
       .alloc_valid  (alloc_valid),
       .pop_valid    (pop_valid),

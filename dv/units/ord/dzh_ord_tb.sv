@@ -144,6 +144,9 @@ module dzh_ord_tb;
     longint unsigned tx_ts;
     bit              timed;
     longint          release_at;
+    dzh_vstate_e     vstate_in = VSTATE_PENDING;
+    longint          last_taken;
+    bit              abortable_start;
   endclass
 
   class host_c;
@@ -157,7 +160,21 @@ module dzh_ord_tb;
     int     bytes;
     longint start;
     longint end_cycle;
+    longint last_taken;
     bit     refused;
+  endclass
+
+  // a frame between its first beat and its end_commit in the pcs_tx stand-in
+  class tx_frame_c;
+    longint first_taken;
+    longint start_due;
+    longint due = -1;
+    longint fcs_from;
+    longint earliest_commit;
+    bit     end_abort;
+    bit     abort_seen;
+    order_c order;
+    host_c  host;
   endclass
 
   class trigger_c;
@@ -509,21 +526,20 @@ module dzh_ord_tb;
   bytes_t          rx_bytes        [NUM_PORTS];
   longint          first_valid     [NUM_PORTS];
   bit              saw_first       [NUM_PORTS];
-  longint          end_due         [NUM_PORTS];
-  bit              end_abort       [NUM_PORTS];
-  longint          start_due       [NUM_PORTS];
-  longint          fcs_from        [NUM_PORTS];
-  bit              abort_seen      [NUM_PORTS];
+  tx_frame_c       tx_open         [NUM_PORTS] [$];
+  tx_frame_c       tx_ended        [NUM_PORTS] [$];
+  tx_frame_c       tx_current      [NUM_PORTS];
   longint          idle_until      [NUM_PORTS];
   longint unsigned ts_now;
-  order_c          current_order   [NUM_PORTS];
-  host_c           current_host    [NUM_PORTS];
   bit              line_pattern;
   bit              commit_model;
-  longint          first_taken     [NUM_PORTS];
-  longint          earliest_commit [NUM_PORTS];
   int              pending_expected[NUM_PORTS];
   bit              port_25g        [NUM_PORTS];
+
+  // a frame can only be aborted by pcs_tx when no frame has started behind it
+  function automatic bit may_abort(tx_frame_c f);
+    return f.order != null && f.order.abortable_start;
+  endfunction
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_standin
     int phase;
@@ -538,16 +554,22 @@ module dzh_ord_tb;
         u_ts.tx_ts[p] <= '0;
         in_frame[p] <= 1'b0;
         saw_first[p] <= 1'b0;
-        end_due[p] <= -1;
-        start_due[p] <= -1;
+        tx_open[p] = {};
+        tx_ended[p] = {};
         idle_until[p] <= 0;
         phase <= 0;
       end else begin
+        tx_frame_c head;
         // a one-beat frame can be taken in the cycle it first shows
         if (u_tx.beat[p].valid && u_tx.beat[p].first && !saw_first[p] && !in_frame[p]) begin
           saw_first[p] <= 1'b1;
           first_valid[p] = cycle;
         end
+
+        // the last FCS block of the oldest open frame waits from fcs_from until the cycle
+        // before its end_commit
+        head = (tx_open[p].size() != 0) ? tx_open[p][0] : null;
+        if (head != null && u_tx.fcs_waiting[p] && u_tx.abort_req[p]) head.abort_seen = 1'b1;
 
         // beat taken
         if (u_tx.ready[p] && u_tx.beat[p].valid) begin
@@ -557,36 +579,49 @@ module dzh_ord_tb;
             rx_bytes[p].push_back(u_tx.beat[p].data[lane]);
           end
           if (u_tx.beat[p].first) begin
-            start_due[p] <= cycle + 2;
-            first_taken[p] = cycle;
+            tx_frame_c f;
+            f = new();
+            f.first_taken = cycle;
+            // the start block of a frame never commits before the end of the frame ahead
+            f.start_due = cycle + 2;
+            if (tx_open[p].size() != 0 && tx_open[p][$].due >= f.start_due)
+              f.start_due = tx_open[p][$].due + 1;
+            if (tx_open[p].size() != 0 && tx_open[p][$].due < 0)
+              fail($sformatf("port %0d first beat before the previous last beat", p));
+            tx_current[p] = f;
+            tx_open[p].push_back(f);
           end
           if (u_tx.beat[p].last) begin
             longint due;
             int blocks;
             int word;
+            tx_frame_c f;
+            f = tx_current[p];
             blocks = (((rx_bytes[p].size() < 60) ? 60 : rx_bytes[p].size()) + 11) / 8;
             word = port_25g[p] ? 80 : 32;
-            earliest_commit[p] = first_taken[p] + 1 + (66 * blocks) / word;
+            f.earliest_commit = f.first_taken + 1 + (66 * blocks) / word;
             due = cycle + $urandom_range(3, 9);
             if (commit_model) begin
               // commit point of pcs_tx: start block at a random even bit, and at 10G up to two
               // cycles after the first beat
-              due = first_taken[p] + 1 + (port_25g[p] ? 0 : $urandom_range(0, 2)) +
+              due = f.first_taken + 1 + (port_25g[p] ? 0 : $urandom_range(0, 2)) +
                   (2 * $urandom_range(0, word / 2 - 1) + 66 * blocks) / word + 1;
               if (due < cycle + 3) due = cycle + 3;
             end
+            // a frame behind another commits at least a few blocks after it
+            if (due < f.start_due + 3) due = f.start_due + 3;
             in_frame[p] <= 1'b0;
             saw_first[p] <= 1'b0;
-            end_due[p] <= due;
-            fcs_from[p] <= (due - 1 - $urandom_range(
-                0, 2
-            ) > cycle + 1) ? due - 1 - $urandom_range(
-                0, 2
-            ) : cycle + 1;
-            abort_seen[p] <= 1'b0;
-            end_abort[p] <= $urandom_range(0, 99) < abort_rate;
+            f.due = due;
+            f.fcs_from = due - 1 - $urandom_range(0, 2);
+            if (f.fcs_from <= cycle + 1) f.fcs_from = cycle + 1;
+            if (f.fcs_from <= f.start_due) f.fcs_from = f.start_due;
+            f.abort_seen = 1'b0;
+            f.end_abort = $urandom_range(0, 99) < abort_rate;
             idle_until[p] <= cycle + $urandom_range(1, 4);
-            frame_done(p, rx_bytes[p], first_valid[p]);
+            frame_done(p, rx_bytes[p], first_valid[p], f);
+            if (f.order != null) f.order.last_taken = cycle;
+            if (f.host != null) f.host.last_taken = cycle;
           end else begin
             in_frame[p] <= 1'b1;
           end
@@ -594,18 +629,24 @@ module dzh_ord_tb;
           fail($sformatf("port %0d gap inside a frame", p));
         end
 
-        // the last FCS block waits from fcs_from until the cycle before end_commit
-        if (u_tx.fcs_waiting[p] && u_tx.abort_req[p]) abort_seen[p] = 1'b1;
-        u_tx.fcs_waiting[p] <= end_due[p] >= 0 && cycle + 1 >= fcs_from[p] &&
-            cycle + 1 < end_due[p];
+        head = (tx_open[p].size() != 0) ? tx_open[p][0] : null;
+        u_tx.fcs_waiting[p] <= head != null && head.due >= 0 && cycle + 1 >= head.fcs_from &&
+            cycle + 1 < head.due;
 
         // commits
-        u_tx.start_commit[p] <= cycle + 1 == start_due[p];
-        if (cycle + 1 == start_due[p]) u_ts.tx_ts[p] <= ts_now + 64'(p);
-        u_tx.end_commit[p]  <= cycle + 1 == end_due[p];
-        u_tx.end_aborted[p] <= cycle + 1 == end_due[p] && (end_abort[p] || abort_seen[p]);
-        if (cycle + 1 == end_due[p]) begin
-          end_due[p] <= -1;
+        u_tx.start_commit[p] <= 1'b0;
+        foreach (tx_open[p][i]) begin
+          if (cycle + 1 == tx_open[p][i].start_due) begin
+            u_tx.start_commit[p] <= 1'b1;
+            u_ts.tx_ts[p] <= ts_now + 64'(p);
+          end
+        end
+        u_tx.end_commit[p]  <= head != null && cycle + 1 == head.due;
+        u_tx.end_aborted[p] <= head != null && cycle + 1 == head.due &&
+            ((head.end_abort && may_abort(head)) || head.abort_seen);
+        if (head != null && cycle + 1 == head.due) begin
+          void'(tx_open[p].pop_front());
+          tx_ended[p].push_back(head);
           frame_end[p].push_back(cycle + 1);
         end
 
@@ -628,53 +669,52 @@ module dzh_ord_tb;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_end
     always @(posedge clk) begin
       if (!rst && u_tx.end_commit[p]) begin
+        tx_frame_c f;
+        order_c o;
+        host_c h;
+        f = tx_ended[p].pop_front();
+        o = f.order;
+        h = f.host;
         if (u_tx.end_aborted[p]) aborts_seen[p]++;
-        if (current_order[p] != null) begin
+        if (o != null) begin
           trigger_c t;
           bit wanted_abort;
-          t = trigger_by_id[current_order[p].trig_port][current_order[p].trig_frame];
-          wanted_abort = t.done && !t.good && t.verdict_cycle + 3 <= cycle;
-          if (current_order[p].abortable && cycle - 1 >= earliest_commit[p] &&
-              !(t.done && t.verdict_cycle + 2 <= earliest_commit[p])) begin
+          t = trigger_by_id[o.trig_port][o.trig_frame];
+          wanted_abort = o.abortable_start && t.done && !t.good && t.verdict_cycle + 3 <= cycle;
+          if (o.abortable && o.abortable_start && cycle - 1 >= f.earliest_commit &&
+              !(t.done && t.verdict_cycle + 2 <= f.earliest_commit)) begin
             wanted_abort = 1'b1;
             pending_expected[p]++;
           end
-          if (abort_seen[p] != wanted_abort)
+          if (f.abort_seen != wanted_abort)
             fail($sformatf(
                  "order %0d abort request %0d expected %0d (verdict %0d, end %0d)",
-                 current_order[p].id,
-                 abort_seen[p],
+                 o.id,
+                 f.abort_seen,
                  wanted_abort,
                  t.verdict_cycle,
                  cycle
                  ));
-          if (abort_seen[p]) abort_requests++;
-          current_order[p].end_cycle = cycle;
-          current_order[p].tx_ts = u_ts.tx_ts[p];
+          if (f.abort_seen) abort_requests++;
+          o.end_cycle = cycle;
+          o.tx_ts = u_ts.tx_ts[p];
           if (u_tx.end_aborted[p]) begin
-            current_order[p].aborted = 1'b1;
-            sessions[current_order[p].session].snd_nxt -= current_order[p].bytes;
-            sessions[current_order[p].session].ipid =
-                (sessions[current_order[p].session].ipid - 1) & 32'hffff;
+            o.aborted = 1'b1;
+            sessions[o.session].snd_nxt -= o.bytes;
+            sessions[o.session].ipid = (sessions[o.session].ipid - 1) & 32'hffff;
           end
-          current_order[p] = null;
         end
-        if (current_host[p] != null) begin
-          if (abort_seen[p]) fail($sformatf("host frame %0d abort request", current_host[p].id));
-          if (u_tx.end_aborted[p] && current_host[p].session_mode) begin
-            sessions[current_host[p].session].snd_nxt -= current_host[p].bytes;
-            sessions[current_host[p].session].ipid =
-                (sessions[current_host[p].session].ipid - 1) & 32'hffff;
-          end
-          current_host[p].end_cycle = cycle;
-          current_host[p] = null;
+        if (h != null) begin
+          if (f.abort_seen) fail($sformatf("host frame %0d abort request", h.id));
+          if (u_tx.end_aborted[p]) fail($sformatf("host frame %0d aborted", h.id));
+          h.end_cycle = cycle;
         end
       end
     end
   end
 
   // match a finished frame against the session queue heads and the next host frame
-  function automatic void frame_done(int port, bytes_t data, longint first);
+  function automatic void frame_done(int port, bytes_t data, longint first, tx_frame_c f);
     bytes_t wanted;
     int matched;
     int session_hint;
@@ -696,7 +736,7 @@ module dzh_ord_tb;
           sessions[h.session].snd_nxt += h.bytes;
           sessions[h.session].ipid = (sessions[h.session].ipid + 1) & 32'hffff;
         end
-        current_host[port] = h;
+        f.host = h;
         frame_start[port].push_back(h.start);
       end
     end
@@ -734,7 +774,8 @@ module dzh_ord_tb;
             o.sent  = 1'b1;
             ss.snd_nxt += o.bytes;
             ss.ipid = (ss.ipid + 1) & 32'hffff;
-            current_order[port] = o;
+            o.abortable_start = !trigger_good_before(o, o.start);
+            f.order = o;
             sent_orders++;
             frame_start[port].push_back(o.start);
             ss.pending.delete(i);
@@ -814,6 +855,8 @@ module dzh_ord_tb;
             key: o.key,
             trig_port: 3'(o.trig_port),
             trig_frame: 16'(o.trig_frame),
+            trig_vstate: o.vstate_in,
+            notional: '0,
             rx_ts: o.rx_ts
         }
     }
@@ -899,27 +942,7 @@ module dzh_ord_tb;
           ss.pending.push_back(o.id);
           ss.accepted++;
           log_outstanding++;
-          u_risk.order[l] <= '{
-              valid: 1'b1,
-              mode: o.abortable ? MODE_ABORTABLE : MODE_IMMEDIATE,
-              order_id: o.id,
-              dec: '{
-                  valid: 1'b1,
-                  venue: 1'(o.venue),
-                  tag: '0,
-                  instr: 14'(o.instr),
-                  rule: '0,
-                  session: 3'(s),
-                  side: dzh_side_e'(o.side),
-                  price: o.price,
-                  qty: o.qty,
-                  seq: '0,
-                  key: o.key,
-                  trig_port: 3'(o.trig_port),
-                  trig_frame: 16'(o.trig_frame),
-                  rx_ts: o.rx_ts
-              }
-          };
+          u_risk.order[l] <= risk_order(o);
         end
       end
 
@@ -1720,6 +1743,74 @@ module dzh_ord_tb;
     end
   endtask
 
+  // the trigger state of an order is good in its start cycle when it came so from risk, or when
+  // the good verdict came before that cycle. An order that bypasses its queue also sees a
+  // verdict of its arrival cycle.
+  function automatic bit trigger_good_before(order_c o, longint start);
+    trigger_c t;
+    if (o.vstate_in == VSTATE_GOOD) return 1'b1;
+    t = trigger_by_id[o.trig_port][o.trig_frame];
+    if (t == null || !t.done || !t.good) return 1'b0;
+    return t.verdict_cycle < start || (t.verdict_cycle == start && start == o.arrival);
+  endfunction
+
+  // frames of a port in start order, for the start rule
+  class started_c;
+    longint start;
+    longint last_taken;
+    longint end_cycle;
+    bit     abortable;
+  endclass
+
+  started_c port_frames[NUM_PORTS][$];
+
+  function automatic void collect_frames();
+    foreach (port_frames[p]) port_frames[p] = {};
+    foreach (orders[id]) begin
+      started_c f;
+      if (!orders[id].sent) continue;
+      f = new();
+      f.start = orders[id].start;
+      f.last_taken = orders[id].last_taken;
+      f.end_cycle = orders[id].end_cycle;
+      f.abortable = orders[id].abortable_start;
+      port_frames[NUM_FEED_PORTS+orders[id].order_port].push_back(f);
+    end
+    foreach (host_frames[i]) begin
+      started_c f;
+      if (host_frames[i].start < 0) continue;
+      f = new();
+      f.start = host_frames[i].start;
+      f.last_taken = host_frames[i].last_taken;
+      f.end_cycle = host_frames[i].end_cycle;
+      f.abortable = 1'b0;
+      port_frames[host_frames[i].port].push_back(f);
+    end
+  endfunction
+
+  // first cycle from a given one in which a port may start a frame: the beats of the previous
+  // frame are taken, an abortable previous frame has passed end_commit, and at most one frame
+  // still waits for its end_commit
+  function automatic longint port_free_from(int p, longint from);
+    for (longint t = from; t < from + 100000; t++) begin
+      started_c prev;
+      int open_frames;
+      prev = null;
+      open_frames = 0;
+      foreach (port_frames[p][i]) begin
+        started_c f;
+        f = port_frames[p][i];
+        if (f.start >= t) continue;
+        if (f.end_cycle >= t) open_frames++;
+        if (prev == null || f.start > prev.start) prev = f;
+      end
+      if (open_frames <= 1 && (prev == null ||
+                               (prev.last_taken < t && (!prev.abortable || prev.end_cycle < t))))
+        return t;
+    end
+    return -1;
+  endfunction
+
   // an earlier order of the session that may still wait for its verdict at that cycle
   function automatic bit behind_abortable(order_c o, longint when);
     foreach (orders[id]) begin
@@ -1736,6 +1827,7 @@ module dzh_ord_tb;
     int host_checked;
     longint host_delay_max;
     longint host_time_max;
+    collect_frames();
     immediate_checked = 0;
     host_checked = 0;
     host_delay_max = 0;
@@ -1769,32 +1861,30 @@ module dzh_ord_tb;
         if (q.session == o.session && q.id < o.id && (q.start >= o.arrival || !q.sent))
           ahead = 1'b1;
       end
-      // an order that finds a host frame in progress starts right after its end_commit
-      if (!idle && !ahead) begin
-        foreach (host_frames[i]) begin
-          host_c h;
-          h = host_frames[i];
-          if (h.port != p || h.start < 0 || h.start >= o.arrival || h.end_cycle < o.arrival)
-            continue;
-          host_checked++;
-          if (o.start != h.end_cycle + 1)
-            fail($sformatf(
-                 "order %0d arrived in host frame %0d and started %0d cycles after it",
-                 id,
-                 h.id,
-                 o.start - h.end_cycle
-                 ));
-          if (o.start - o.arrival > host_delay_max) host_delay_max = o.start - o.arrival;
-          if (h.end_cycle + 1 - h.start > host_time_max) host_time_max = h.end_cycle + 1 - h.start;
+      // an order that finds its port busy starts as soon as the start rule lets it
+      if (!ahead) begin
+        longint due;
+        due = port_free_from(p, o.arrival);
+        if (!idle) begin
+          foreach (host_frames[i]) begin
+            host_c h;
+            h = host_frames[i];
+            if (h.port != p || h.start < 0 || h.start >= o.arrival || h.end_cycle < o.arrival)
+              continue;
+            host_checked++;
+            if (o.start - o.arrival > host_delay_max) host_delay_max = o.start - o.arrival;
+            if (h.end_cycle + 1 - h.start > host_time_max) host_time_max = h.end_cycle + 1 - h.start;
+          end
+        end else begin
+          immediate_checked++;
         end
-      end
-      if (idle && !ahead) begin
-        immediate_checked++;
-        if (o.start != o.arrival)
+        if (o.start != due)
           fail($sformatf(
-               "order %0d on an idle port started %0d cycles after it arrived",
+               "order %0d arrived in %0d and started in %0d, expected %0d",
                id,
-               o.start - o.arrival
+               o.arrival,
+               o.start,
+               due
                ));
       end
     end
@@ -1910,8 +2000,8 @@ module dzh_ord_tb;
       host_expected[p] = {};
       frame_start[p] = {};
       frame_end[p] = {};
-      current_order[p] = null;
-      current_host[p] = null;
+      tx_open[p] = {};
+      tx_ended[p] = {};
       frames_seen[p] = 0;
       host_started[p] = 0;
       aborts_seen[p] = 0;

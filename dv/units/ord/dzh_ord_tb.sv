@@ -1103,6 +1103,8 @@ module dzh_ord_tb;
   int           refused_expected;
   int           discards_expected;
   int           malformed_events_expected;
+  int           port_refused_expected;
+  int           other_port_rate;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1167,7 +1169,8 @@ module dzh_ord_tb;
     end
   endfunction
 
-  function automatic host_c make_host(int port, bit session_mode, int session);
+  function automatic host_c make_host(int port, bit session_mode, int session,
+                                      int force_length = 0);
     host_c h;
     session_c s;
     int length;
@@ -1182,7 +1185,7 @@ module dzh_ord_tb;
       s = sessions[session];
       h.ip_ofs = 14;
       h.tcp_ofs = 34;
-      length = $urandom_range(54, 256);
+      length = (force_length != 0) ? force_length : $urandom_range(54, 256);
       for (int i = 0; i < length; i++) h.frame.push_back(8'($urandom));
       put(h.frame, 0, 6, 48'h0200_0000_0100 + session);
       put(h.frame, 6, 6, 48'h0200_0000_0200 + session);
@@ -1199,7 +1202,7 @@ module dzh_ord_tb;
       put(h.frame, 54, 2, 16'(h.id));
       h.bytes = payload_bytes(h.frame, 34);
     end else begin
-      length = $urandom_range(14, 256);
+      length = (force_length != 0) ? force_length : $urandom_range(14, 256);
       for (int i = 0; i < length; i++) h.frame.push_back(8'($urandom));
       put(h.frame, 12, 2, 16'h88b5);
       if (length >= 16) put(h.frame, 14, 2, 16'(h.id));
@@ -1262,7 +1265,7 @@ module dzh_ord_tb;
     end
     status = o.dropped || o.aborted ? TXS_ABORTED : t.good ? TXS_SENT : TXS_UNCONFIRMED;
     status_count[status]++;
-    if (!t.done && !o.aborted)
+    if (!t.done && !o.aborted && o.vstate_in != VSTATE_GOOD)
       fail($sformatf(
            "order %0d logged before the verdict of frame %0d of port %0d", id, t.frame, t.port));
     if (rec[0][10:8] != 3'(o.session) || rec[0][14:12] != 3'(NUM_FEED_PORTS + o.order_port) ||
@@ -1280,7 +1283,8 @@ module dzh_ord_tb;
       fail($sformatf("order %0d status %0d expected %0d", id, rec[5][17:16], status));
     if (rec[6] != (o.dropped ? 64'h0 : o.tx_ts))
       fail($sformatf("order %0d tx_ts %h expected %h", id, rec[6], o.tx_ts));
-    if (o.abortable && !o.timed && o.sent && (!t.good || o.start < t.verdict_cycle + 2))
+    if (o.abortable && !o.timed && o.sent && o.vstate_in != VSTATE_GOOD &&
+        (!t.good || o.start < t.verdict_cycle + 2))
       fail($sformatf(
            "abortable order %0d started in %0d before its good verdict in %0d",
            id,
@@ -1493,6 +1497,14 @@ module dzh_ord_tb;
       fail($sformatf("order %0d on a bad trigger neither sent nor dropped", o.id));
     end
     if (second) begin
+      if (o.sent && o.abortable_start && next.start <= o.end_cycle)
+        fail($sformatf(
+             "order %0d started in %0d behind abortable order %0d, which ended in %0d",
+             next.id,
+             next.start,
+             o.id,
+             o.end_cycle
+             ));
       if (!next.sent || next.aborted)
         fail($sformatf("order %0d behind order %0d was not sent whole", next.id, o.id));
       else if (o.aborted && next.seq != o.seq)
@@ -1501,6 +1513,272 @@ module dzh_ord_tb;
              ));
       else if (o.aborted) returned_checked++;
     end
+  endtask
+
+  // directed cases of the start rule and the trigger state
+
+  function automatic trigger_c new_trigger(int port, bit good, longint due, bit listed = 1'b1);
+    trigger_c t;
+    t = new();
+    t.port = port;
+    t.frame = next_frame_id[port];
+    next_frame_id[port] = (next_frame_id[port] + 1) & 32'hffff;
+    t.good = good;
+    t.due = due;
+    if (listed) triggers[port].push_back(t);
+    trigger_by_id[port][t.frame] = t;
+    return t;
+  endfunction
+
+  task automatic wait_sent(order_c o);
+    int waited;
+    waited = 0;
+    while (o.start < 0 && !o.dropped && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_logged(o);
+  endtask
+
+  function automatic bit starts_early(longint start, longint previous_end);
+    return start >= 0 && start < previous_end;
+  endfunction
+
+  int early_order_behind_host;
+  int early_order_behind_order;
+  int early_host_pairs       [2];
+  int waited_behind_pending;
+
+  task automatic pipeline_test();
+    int port;
+    int other;
+    port  = NUM_FEED_PORTS;
+    other = NUM_ORDER_PORTS;
+    for (int round = 0; round < 12; round++) begin
+      host_c h;
+      order_c first;
+      order_c same;
+      order_c next;
+      trigger_c t;
+
+      // an immediate order that arrives while a 256-byte host frame is being sent
+      wait_idle();
+      h = make_host(port, round % 2 == 1, 0, 256);
+      queue_host(h, 1'b1);
+      while (!(u_tx.beat[port].valid && u_tx.beat[port].first)) @(posedge clk);
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+      t = new_trigger(1, 1'b1, cycle);
+      first = new_order(0, 1'b0, 1, t.frame);
+      directed.push_back(first);
+      wait_sent(first);
+      if (first.start != h.last_taken + 1 && first.arrival <= h.last_taken)
+        fail($sformatf(
+             "order %0d started in %0d behind host frame %0d whose last beat went in %0d",
+             first.id,
+             first.start,
+             h.id,
+             h.last_taken
+             ));
+      if (starts_early(first.start, h.end_cycle)) early_order_behind_host++;
+
+      // an order whose trigger state is good in its start cycle, then an order of its own
+      // session and one of another session
+      wait_idle();
+      // a trigger whose state came good from risk gets no verdict here
+      t = new_trigger(1, 1'b1, cycle, round % 2 == 0);
+      if (round % 2 == 0) while (!t.done) @(posedge clk);
+      first = new_order(0, 1'b0, 1, t.frame);
+      if (round % 2 == 1) first.vstate_in = VSTATE_GOOD;
+      same = new_order(0, round % 4 >= 2, 1, t.frame);
+      if (round % 2 == 1) same.vstate_in = VSTATE_GOOD;
+      next = new_order(other, 1'b0, 1, t.frame);
+      if (round % 2 == 1) next.vstate_in = VSTATE_GOOD;
+      directed.push_back(first);
+      directed.push_back(same);
+      directed.push_back(next);
+      wait_sent(first);
+      wait_sent(same);
+      wait_sent(next);
+      if (first.abortable_start)
+        fail($sformatf("order %0d with a good trigger state was abortable", first.id));
+      if (!same.abortable && same.start != first.last_taken + 1)
+        fail($sformatf(
+             "order %0d started in %0d behind order %0d whose last beat went in %0d",
+             same.id,
+             same.start,
+             first.id,
+             first.last_taken
+             ));
+      if (starts_early(same.start, first.end_cycle)) early_order_behind_order++;
+      collect_frames();
+      if (next.start != port_free_from(port, same.start + 1))
+        fail($sformatf(
+             "order %0d of another session started in %0d, expected %0d (order %0d started %0d last beat %0d end %0d, order %0d end %0d)",
+             next.id,
+             next.start,
+             port_free_from(port, same.start + 1),
+             same.id,
+             same.start,
+             same.last_taken,
+             same.end_cycle,
+             first.id,
+             first.end_cycle
+             ));
+
+      // an immediate order whose trigger verdict is still open holds back the next frame of
+      // the port until its end_commit, and a bad verdict returns its range to the next frame
+      // of its session
+      wait_idle();
+      t = new_trigger(1, round % 3 != 0, cycle + 6 + $urandom_range(0, 4));
+      first = new_order(0, 1'b0, 1, t.frame);
+      next = new_order(other, 1'b0, 1, t.frame);
+      same = new_order(0, 1'b0, 1, t.frame);
+      directed.push_back(first);
+      directed.push_back(next);
+      directed.push_back(same);
+      wait_sent(first);
+      wait_sent(next);
+      wait_sent(same);
+      if (!first.abortable_start)
+        fail($sformatf("order %0d with an open verdict was not abortable", first.id));
+      if (next.start <= first.end_cycle)
+        fail($sformatf(
+             "order %0d started in %0d before order %0d with an open verdict ended in %0d",
+             next.id,
+             next.start,
+             first.id,
+             first.end_cycle
+             ));
+      else waited_behind_pending++;
+      if (first.aborted && same.seq != first.seq)
+        fail($sformatf(
+             "order %0d took sequence %h, aborted order %0d had %h",
+             same.id,
+             same.seq,
+             first.id,
+             first.seq
+             ));
+
+      // host frames back to back, session and raw, on an order port and on a feed port
+      wait_idle();
+      for (int k = 0; k < 6; k++) begin
+        host_c hk;
+        hk = make_host((round % 3 == 2) ? 0 : port, (round % 3 != 2) && k % 2 == 1, 0,
+                       (k % 3 == 0) ? 256 : (k % 3 == 1) ? 60 : $urandom_range(54, 256));
+        queue_host(hk, 1'b1);
+      end
+      while (host_pending() != 0 || txi_data.size() != 0) @(posedge clk);
+      repeat (100) @(posedge clk);
+    end
+
+    // consecutive host frames of one port
+    for (int i = 1; i < host_frames.size(); i++) begin
+      host_c a;
+      host_c b;
+      a = host_frames[i-1];
+      b = host_frames[i];
+      if (a.port != b.port || a.start < 0 || b.start < 0) continue;
+      if (starts_early(b.start, a.end_cycle)) early_host_pairs[b.session_mode]++;
+    end
+    $display(
+        "started before the previous end_commit: order behind host %0d, order behind order %0d, raw host %0d, session host %0d; waited behind an open verdict %0d",
+        early_order_behind_host, early_order_behind_order, early_host_pairs[0],
+        early_host_pairs[1], waited_behind_pending);
+    if (early_order_behind_host == 0 || early_order_behind_order == 0 ||
+        early_host_pairs[0] == 0 || early_host_pairs[1] == 0 || waited_behind_pending == 0)
+      fail("a case of the start rule was not seen");
+  endtask
+
+  // an order takes the verdict of its trigger frame whether it was broadcast before its queue
+  // write, in the same cycle or later, and however many verdicts of its port pass meanwhile
+  int stamped_checked;
+  int updated_checked;
+
+  task automatic verdicts_test();
+    for (int round = 0; round < 4; round++) begin
+      for (int offset = -6; offset <= 24; offset++) begin
+        trigger_c t;
+        order_c o;
+        bit good;
+        int fport;
+        wait_idle();
+        good = (offset + round) % 3 != 0;
+        fport = $urandom_range(0, NUM_FEED_PORTS - 1);
+        // the directed order is driven in the cycle after it is queued, the verdict in the
+        // cycle after its due cycle is reached
+        if (offset >= 0) begin
+          t = new_trigger(fport, good, cycle + 1);
+          repeat (offset) @(posedge clk);
+          o = new_order((round % 2) * NUM_ORDER_PORTS, round >= 2, fport, t.frame);
+          directed.push_back(o);
+        end else begin
+          o = new_order((round % 2) * NUM_ORDER_PORTS, round >= 2, fport, next_frame_id[fport]);
+          directed.push_back(o);
+          t = new_trigger(fport, good, cycle + 1 - offset);
+        end
+        wait_sent(o);
+        if (t.verdict_cycle - o.arrival != -offset)
+          fail($sformatf("verdict %0d cycles after the order, wanted %0d",
+                         t.verdict_cycle - o.arrival, -offset));
+        if (o.abortable && good) begin
+          longint expected;
+          expected = ((t.verdict_cycle > o.arrival) ? t.verdict_cycle : o.arrival) + 2;
+          if (o.start != expected)
+            fail($sformatf(
+                 "abortable order %0d started in %0d, expected %0d (arrival %0d, verdict %0d)",
+                 o.id,
+                 o.start,
+                 expected,
+                 o.arrival,
+                 t.verdict_cycle
+                 ));
+        end
+        if (o.abortable && !good && o.sent)
+          fail($sformatf("abortable order %0d on a bad trigger was sent", o.id));
+        if (!o.abortable && !good && t.verdict_cycle <= o.arrival && !o.aborted)
+          fail($sformatf("immediate order %0d on a known bad trigger was not aborted", o.id));
+        if (offset >= 0) stamped_checked++;
+        else updated_checked++;
+      end
+    end
+
+    // more than 64 verdicts of the trigger port pass while orders wait for theirs
+    for (int round = 0; round < 4; round++) begin
+      trigger_c t;
+      order_c immediate;
+      order_c abortable;
+      order_c behind;
+      bit good;
+      wait_idle();
+      good = round != 1;
+      t = new_trigger(1, good, cycle, 1'b0);
+      immediate = new_order(0, 1'b0, 1, t.frame);
+      abortable = new_order(NUM_ORDER_PORTS, 1'b1, 1, t.frame);
+      behind = new_order(NUM_ORDER_PORTS, 1'b0, 1, t.frame);
+      directed.push_back(immediate);
+      directed.push_back(abortable);
+      directed.push_back(behind);
+      repeat (10) @(posedge clk);
+      for (int k = 0; k < 70 + 30 * round; k++) void'(new_trigger(1, k % 5 != 0, cycle + 1));
+      while (triggers[1][$].done == 0) @(posedge clk);
+      repeat (round * 200) @(posedge clk);
+      if (immediate.logged || abortable.logged || behind.logged)
+        fail("an order was logged before the verdict of its trigger frame");
+      t.due = cycle + 1;
+      triggers[1].push_back(t);
+      wait_sent(immediate);
+      wait_sent(abortable);
+      wait_sent(behind);
+      if (immediate.aborted) fail($sformatf("order %0d aborted on an old trigger", immediate.id));
+      if (good && (!abortable.sent || abortable.aborted))
+        fail($sformatf("abortable order %0d on an old good trigger was not sent", abortable.id));
+      if (!good && !abortable.dropped)
+        fail($sformatf("abortable order %0d on an old bad trigger was not dropped", abortable.id));
+      if (!behind.sent) fail($sformatf("order %0d was not sent", behind.id));
+      updated_checked++;
+    end
+    $display("orders stamped at the queue write %0d, updated later %0d", stamped_checked,
+             updated_checked);
   endtask
 
   int release_checked;
@@ -1696,7 +1974,15 @@ module dzh_ord_tb;
       while (txi_data.size() > 40) @(posedge clk);
       kind = $urandom_range(0, 9);
       port = $urandom_range(0, NUM_PORTS - 1);
-      if (kind < 5 && NUM_ORDER_PORTS > 0) begin
+      if (NUM_ORDER_PORTS > 1 && $urandom_range(0, 99) < other_port_rate) begin
+        // a session frame that names the other order port is refused, not sent
+        int s;
+        s = $urandom_range(0, NUM_SESSIONS - 1);
+        h = make_host(NUM_FEED_PORTS + (1 - sessions[s].order_port), 1'b1, s);
+        queue_host(h, 1'b0);
+        malformed_events_expected++;
+        port_refused_expected++;
+      end else if (kind < 5 && NUM_ORDER_PORTS > 0) begin
         int s;
         s = $urandom_range(0, NUM_SESSIONS - 1);
         h = make_host(NUM_FEED_PORTS + sessions[s].order_port, 1'b1, s);
@@ -1889,6 +2175,16 @@ module dzh_ord_tb;
       end
     end
 
+    // no frame starts before the start rule lets it
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      foreach (port_frames[p][i]) begin
+        longint t;
+        t = port_frames[p][i].start;
+        if (port_free_from(p, t) != t)
+          fail($sformatf("port %0d started a frame in %0d against the start rule", p, t));
+      end
+    end
+
     // a host frame never starts while an immediate order for its port waits
     foreach (host_frames[i]) begin
       host_c h;
@@ -1926,6 +2222,9 @@ module dzh_ord_tb;
     csr_read(ORD_REFUSED, value);
     if (value != 32'(refused_expected))
       fail($sformatf("REFUSED %0d expected %0d", value, refused_expected));
+    csr_read(ORD_PORT_REFUSED, value);
+    if (value != 32'(port_refused_expected))
+      fail($sformatf("PORT_REFUSED %0d expected %0d", value, port_refused_expected));
     for (int p = 0; p < NUM_PORTS; p++) begin
       csr_read(port_addr(8'(p), ORD_PORT_TX_FRAMES), value);
       if (value != 32'(frames_seen[p]))
@@ -2020,6 +2319,7 @@ module dzh_ord_tb;
     discards_expected = 0;
     refused_expected = 0;
     malformed_events_expected = 0;
+    port_refused_expected = 0;
     refused_events = 0;
     malformed_events = 0;
     down_events = 0;
@@ -2056,6 +2356,7 @@ module dzh_ord_tb;
     do_reset = 1'b0;
     idle_only = 1'b0;
     min_host_checked = 0;
+    other_port_rate = 0;
     verdict_delay = 40;
     txi_gap_rate = 0;
     case (test_name)
@@ -2143,6 +2444,18 @@ module dzh_ord_tb;
         order_count  = 0;
         line_pattern = 1'b1;
       end
+      "pipeline", "verdicts": begin
+        order_count  = 0;
+        line_pattern = 1'b1;
+        bad_rate = 0;
+      end
+      "host_port": begin
+        order_count = 300;
+        host_count = 400;
+        order_rate = 10;
+        host_rate = 10;
+        other_port_rate = 20;
+      end
       default: begin
         $display("unknown test %s", test_name);
         $display("TEST FAILED");
@@ -2211,6 +2524,10 @@ module dzh_ord_tb;
       release_abort_test();
     end else if (test_name == "release_mode") begin
       release_mode_test();
+    end else if (test_name == "pipeline") begin
+      pipeline_test();
+    end else if (test_name == "verdicts") begin
+      verdicts_test();
     end else begin
       generating = 1'b1;
       fork

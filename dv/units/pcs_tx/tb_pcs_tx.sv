@@ -137,6 +137,9 @@ module tb_pcs_tx;
   int latency_max[2] = '{-1, -1};
   int latency_samples[2] = '{0, 0};
   int aborts_total = 0;
+
+  // back-to-back frames whose first beat was taken before the previous end_commit
+  int early_takes[2] = '{0, 0};
   int lost_starts = 0;
 
   function automatic longint now();
@@ -304,6 +307,9 @@ module tb_pcs_tx;
       if (g < 9 + s.deficit) fail($sformatf("gap %0d below minimum with deficit %0d", g, s.deficit));
       if (f.back_to_back && g != gmin)
         fail($sformatf("port %0d gap %0d, expected %0d", p, g, gmin));
+      if (f.back_to_back && !f.rate_changed && !s.last_checked.rate_changed &&
+          f.take_cycle < s.last_checked.end_seen)
+        early_takes[s.rate]++;
       s.deficit = s.deficit + 12 - g;
       if (s.deficit < 0) s.deficit = 0;
     end
@@ -847,6 +853,11 @@ module tb_pcs_tx;
     end
     if (latency_min[0] < 2 || latency_max[0] > 4) fail("10G latency outside 2 to 4 cycles");
     if (HAS_25G && (latency_min[1] != 2 || latency_max[1] != 2)) fail("25G latency not 2 cycles");
+    for (int r = 0; r < (HAS_25G ? 2 : 1); r++) begin
+      $display("EARLY pcs_tx %0s first beats taken before the previous end_commit, gap checked: %0d",
+               r ? "25G" : "10G", early_takes[r]);
+      if (early_takes[r] < 100) fail("too few first beats taken before the previous end_commit");
+    end
     for (int p = 0; p < PORTS; p++) begin
       $display("port %0d: %0d frames checked, %0d aborted, %0d commit points checked", p,
                ports[p].frames_checked, ports[p].frames_aborted, ports[p].formula_checked);

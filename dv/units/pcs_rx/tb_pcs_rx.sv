@@ -485,6 +485,18 @@ module tb_pcs_rx;
     end
   end
 
+  // reads that merge two entries both carrying bytes
+  int merged_pairs;
+  initial begin
+    merged_pairs = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst && dut.take == 2'd2 && dut.head.count != '0 && dut.next.count != '0) begin
+        merged_pairs++;
+      end
+    end
+  end
+
   // cycles from the end of a reset to the FIFO restart
   int restart_core;
   int restart_rx;
@@ -747,6 +759,26 @@ module tb_pcs_rx;
     expect_counter(PCS_RX_LOCK_LOSSES, 0, "lock losses");
     if (!u_line.link.link_up) fail("link not up");
     if (latency_samples == 0) fail("no latency measured");
+    $display(
+        "LATENCY pcs_rx ppm %0d: %.2f to %.2f core cycles from the rx_clk edge sampling the word (%0d bytes)",
+        ppm, latency_min, latency_max, latency_samples);
+  endtask
+
+  // With rx_clk fast an extra entry shows up inside long frames. At 10G it must be merged at
+  // once, so no byte is carried later than 5 cycles after its word.
+  task automatic test_merge(int count);
+    for (int i = 0; i < count; i++) send_frame(pick(1000, 1500));
+    send_idle(200);
+    wait_sent(50);
+    repeat (20) @(posedge clk);
+    match_frames(1'b1, bits_sent);
+    expect_counter(PCS_RX_ERRORED_BLOCKS, 0, "errored blocks");
+    if (latency_samples == 0) fail("no latency measured");
+    if (merged_pairs == 0) fail("no read merged two entries that carry bytes");
+    if (!rate_25g && latency_max > 5.001) begin
+      fail($sformatf("latency %.2f above 5 cycles at 10G", latency_max));
+    end
+    $display("merged reads of two entries with bytes: %0d", merged_pairs);
     $display(
         "LATENCY pcs_rx ppm %0d: %.2f to %.2f core cycles from the rx_clk edge sampling the word (%0d bytes)",
         ppm, latency_min, latency_max, latency_samples);
@@ -1105,6 +1137,7 @@ module tb_pcs_rx;
     case (test_name)
       "frames": test_frames(400);
       "long": test_frames(1500);
+      "merge": test_merge(300);
       "impairments": test_impairments();
       "framing": test_framing();
       "resets": test_resets();

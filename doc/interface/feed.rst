@@ -260,8 +260,31 @@ rules are the feed's part of that contract.
 * ``seq`` is the message's own number, and ``tag`` counts shown starts modulo 16.
 * ``port``, ``frame_id`` and ``rx_ts`` are those of the frame that carried the packet.
   ``rx_ts`` is ``ts.rx_ts[port]`` taken with the first payload byte.
+* ``vstate`` is the verdict state that the packet record held when the packet was accepted,
+  as given below. It is the same for every message of the packet.
 * ``book_op`` and ``type_index`` (the low 5 bits of the type byte) are shown in every valid
   cycle of the message.
+
+The packet record of a line holds its frame's verdict as it arrives. When the packet is
+accepted, every message it shows is stamped with the state the record holds in that cycle,
+a verdict arriving in the same cycle included:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Record at acceptance
+     - ``vstate`` of every message
+   * - Verdict received and good
+     - ``VSTATE_GOOD``
+   * - No verdict yet, or verdict bad
+     - ``VSTATE_PENDING``
+
+A packet that waited above E is released only with a good verdict, so it is always
+``VSTATE_GOOD``. A packet accepted before its verdict is ``VSTATE_PENDING`` and stays so even
+when its verdict arrives while it is decoded, including a copy that first waited for the decoder
+while the other line's copy was decoded. A bad verdict of an accepted packet is reported by the
+tainted event. The feed never shows ``VSTATE_BAD``.
 
 At most one message starts per cycle. When a beat holds a second type byte, the rest of the beat
 from that type byte onward is walked in the next cycle, and the line holds its next bytes for

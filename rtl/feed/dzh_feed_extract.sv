@@ -67,6 +67,7 @@ module dzh_feed_extract
       msg_next[k].seq = walk.slot[k].seq;
       msg_next[k].port = walk.slot[k].port;
       msg_next[k].frame_id = walk.slot[k].frame_id;
+      msg_next[k].vstate = walk.slot[k].vstate;
       msg_next[k].rx_ts = walk.slot[k].rx_ts;
       for (int j = 0; j < NUM_SLOTS; j++) begin
         msg_next[k].field_valid[j] = walk.slot[k].valid && walk.slot[k].field[j].land;

@@ -44,6 +44,19 @@ module dzh_feed_intake
     done = taking && head.eop;
   end
 
+  // The verdict state is taken from the record when the header is accepted and kept for the
+  // whole packet. A verdict that arrives later never turns a cut-through packet good.
+  dzh_vstate_e packet_vstate;
+  dzh_vstate_e beat_vstate;
+
+  always_comb begin
+    beat_vstate = packet_vstate;
+    if (header_accept) begin
+      beat_vstate = (head.packet.verdict_valid && head.packet.verdict_good) ? VSTATE_GOOD :
+          VSTATE_PENDING;
+    end
+  end
+
   // beat over earlier bytes
   logic [COLS-1:0][7:0] view;
   dzh_feed_entry_t incoming;
@@ -62,7 +75,8 @@ module dzh_feed_intake
         lo: POS_W'(head.lo),
         hi: POS_W'(head.lo) + POS_W'(head.count),
         view: view,
-        packet: head.packet
+        packet: head.packet,
+        vstate: beat_vstate
     };
   end
 
@@ -86,8 +100,10 @@ module dzh_feed_intake
     if (rst) begin
       in_packet <= 1'b0;
       held <= '0;
+      packet_vstate <= VSTATE_PENDING;
     end else begin
       held <= held + 2'(taking) - 2'(pop);
+      packet_vstate <= beat_vstate;
       if (header_accept) begin
         in_packet <= !head.eop;
       end else if (taking && head.eop) begin

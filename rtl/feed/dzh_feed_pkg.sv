@@ -78,6 +78,7 @@ package dzh_feed_pkg;
     logic [POS_W-1:0]     hi;
     logic [COLS-1:0][7:0] view;
     dzh_feed_packet_t     packet;
+    dzh_vstate_e          vstate;
   } dzh_feed_entry_t;
 
   typedef struct packed {
@@ -101,6 +102,7 @@ package dzh_feed_pkg;
     logic [SEQ_W-1:0]                seq;
     logic [PORT_W-1:0]               port;
     logic [FRAME_ID_W-1:0]           frame_id;
+    dzh_vstate_e                     vstate;
     logic [TS_W-1:0]                 rx_ts;
     dzh_feed_field_t [NUM_SLOTS-1:0] field;
   } dzh_feed_slot_t;

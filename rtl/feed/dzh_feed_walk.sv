@@ -386,6 +386,7 @@ module dzh_feed_walk
     walk_next.slot[1].seq = walk_seq;
     walk_next.slot[1].port = head.packet.port;
     walk_next.slot[1].frame_id = head.packet.frame_id;
+    walk_next.slot[1].vstate = head.vstate;
     walk_next.slot[1].rx_ts = head.packet.rx_ts;
     walk_next.slot[1].field = new_field;
   end

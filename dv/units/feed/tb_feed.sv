@@ -40,6 +40,7 @@ module tb_feed;
     logic [63:0]     rx_ts;
     int              other_frame_id;
     logic [63:0]     other_rx_ts;
+    int              vstate;
   } exp_msg_t;
 
   typedef struct {
@@ -62,6 +63,8 @@ module tb_feed;
     bit cut;
     int frame_id;
     logic [63:0] rx_ts;
+    // stamp its messages must carry, or -1 where the case does not fix it
+    int vstate = -1;
   endclass
 
   function automatic logic [63:0] model_field(packet p, int first, desc_t d);
@@ -187,6 +190,7 @@ module tb_feed;
       m.port = PORT_A;
       m.rx_ts = p.rx_ts;
       m.other_frame_id = -1;
+      m.vstate = p.vstate;
       if (known && !bad) begin
         for (int j = 0; j < 8; j++) begin
           bit taken;
@@ -246,6 +250,12 @@ module tb_feed;
   drive_t drive_a[$];
   drive_t drive_b[$];
   longint byte_cycle[longint];
+  longint good_verdict_cycle[int];
+
+  function automatic void note_drive(drive_t e);
+    if (e.payload.valid && e.payload.first) good_verdict_cycle.delete(int'(e.payload.frame_id));
+    if (e.verdict.valid && e.verdict.good) good_verdict_cycle[int'(e.verdict.frame_id)] = cycle;
+  endfunction
 
   function automatic int beat_bytes();
     int r;
@@ -336,6 +346,7 @@ module tb_feed;
       line_b.verdict <= '0;
     end else begin
       e = (drive_a.size() != 0) ? drive_a.pop_front() : idle_entry();
+      note_drive(e);
       line_a.payload <= e.payload;
       line_a.verdict <= e.verdict;
       if (e.ts_set) ts.rx_ts[PORT_A] <= e.ts_value;
@@ -347,6 +358,7 @@ module tb_feed;
         end
       end
       e = (drive_b.size() != 0) ? drive_b.pop_front() : idle_entry();
+      note_drive(e);
       if (e.payload.valid) begin
         for (int l = 0; l < LANES; l++) begin
           if (e.payload.keep[l]) begin
@@ -403,6 +415,9 @@ module tb_feed;
     end
   endfunction
 
+  int vstate_good_count = 0;
+  int vstate_pending_count = 0;
+
   function automatic void close_message();
     exp_msg_t e;
     open_valid = 0;
@@ -443,6 +458,22 @@ module tb_feed;
     end
     check_timing($sformatf("start of seq %0d", e.seq), open_start_cycle, expected_cycle(
                  e, e.type_ofs));
+
+    // verdict state
+    if (open_msg.vstate == VSTATE_GOOD) begin
+      if (!good_verdict_cycle.exists(open_msg.frame_id) ||
+          good_verdict_cycle[open_msg.frame_id] >= open_start_cycle) begin
+        fail($sformatf("seq %0d stamped good before a good verdict of frame %0d", e.seq,
+                       open_msg.frame_id));
+      end
+    end else if (open_msg.vstate != VSTATE_PENDING) begin
+      fail($sformatf("seq %0d stamped with state %0d", e.seq, open_msg.vstate));
+    end
+    if (e.vstate >= 0 && open_msg.vstate != e.vstate) begin
+      fail($sformatf("seq %0d stamped %0d, expected %0d", e.seq, open_msg.vstate, e.vstate));
+    end
+    if (open_msg.vstate == VSTATE_GOOD) vstate_good_count++;
+    else vstate_pending_count++;
     for (int j = 0; j < 8; j++) begin
       if (e.fmask[j]) begin
         if (open_msg.field[j] !== e.field[j]) begin
@@ -493,6 +524,7 @@ module tb_feed;
         open_msg.frame_id = msg.msg[1].frame_id;
         open_msg.port = msg.msg[1].port;
         open_msg.rx_ts = msg.msg[1].rx_ts;
+        open_msg.vstate = int'(msg.msg[1].vstate);
         open_start_cycle = cycle;
         take_fields(msg.msg[1]);
         if (msg.msg[1].last) close_message();
@@ -1364,6 +1396,39 @@ module tb_feed;
         send_expect(1, p[2]);
       end
 
+      // a packet released after its good verdict is stamped good from the start, and the next
+      // one covers the expected number and is accepted cut-through, so it stays pending
+      "stamp_good": begin
+        for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
+        p[1].vstate = VSTATE_GOOD;
+        p[2].vstate = VSTATE_PENDING;
+        send_expect(0, p[1]);
+        step(STEP_WAITING);
+        step(STEP_DRAIN, 0, null, hold_cycles + 100);
+        send_expect(0, p[2]);
+      end
+
+      // Line A loses lock in the middle of its copy while line B's copy waits for the decoder.
+      // B's copy is then accepted cut-through, so its messages are pending even though it
+      // waited, whether its verdict turns out good or bad.
+      "stamp_cut_good", "stamp_cut_bad": begin
+        packet part;
+        p.push_back(sized_packet(seq, 40, 24));
+        part = copy_packet(p[0]);
+        while (part.data.size() > 500) void'(part.data.pop_back());
+        part.cut = 1;
+        part.good = 0;
+        part.vstate = VSTATE_PENDING;
+        q.push_back(copy_packet(p[0]));
+        q[0].good = case_name == "stamp_cut_good";
+        q[0].vstate = VSTATE_PENDING;
+        step(STEP_SEND, 0, part);
+        step(STEP_IDLE, 1, null, 20);
+        step(STEP_SEND, 1, q[0]);
+        step(STEP_EXPECT, 0, part);
+        step(STEP_EXPECT, 1, q[0]);
+      end
+
       // the hold expires with the other line up and silent
       "wait_hold": begin
         for (int i = 0; i < 3; i++) p.push_back(sized_packet(seq + 3 * i, 3, 8));
@@ -1480,6 +1545,8 @@ module tb_feed;
     if (exp_msgs.size() != 0) fail($sformatf("%0d messages never shown", exp_msgs.size()));
     if (exp_events.size() != 0) fail($sformatf("%0d events never raised", exp_events.size()));
     check_counters();
+    $display("verdict state: %0d messages good, %0d pending", vstate_good_count,
+             vstate_pending_count);
   endtask
 
   initial begin

@@ -174,6 +174,11 @@ only at 25G.
      - 4.00
      - 5.00
    * - 10G
+     - +200 ppm, both builds
+     - 5 or more characters
+     - 4.00
+     - 5.00
+   * - 10G
      - +200 and -200 ppm
      - 1 or more characters
      - 4.00

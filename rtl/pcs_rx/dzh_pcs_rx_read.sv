@@ -76,7 +76,7 @@ module dzh_pcs_rx_read
     end
 
     merge = consume && avail >= FIFO_PW'(2) && !term && !cut && !next.tail_start
-        && ({1'b0, length} + {1'b0, next.count} <= (LANE_CW + 1)'(LANES));
+        && (COUNT_W'(length) + COUNT_W'(next.count) <= COUNT_W'(LANES));
 
     if (!read_ok) begin
       tail_pending_next = 1'b0;

@@ -34,7 +34,7 @@ module dzh_feed
 
   // lines
   dzh_feed_beat_t head_line[2];
-  logic [TAKE_W-1:0] take_line[2];
+  logic [1:0] take_line;
   logic [1:0] done_line;
   logic [1:0] drop_line;
   logic [1:0] full_line;
@@ -80,7 +80,7 @@ module dzh_feed
   logic [CSR_DW-1:0] hold;
   logic busy;
   logic [SEQ_W-1:0] expected;
-  logic [TAKE_W-1:0] walk_take;
+  logic walk_take;
   logic walk_done;
   logic sel;
   dzh_feed_beat_t head;

@@ -12,13 +12,13 @@ module dzh_feed_arb
     input  logic           [      31:0] hold,
     input  logic           [ SEQ_W-1:0] expected,
     input  logic                        busy,
-    input  logic           [TAKE_W-1:0] walk_take,
+    input  logic                        walk_take,
     input  logic                        walk_done,
     output logic                        sel,
     output dzh_feed_beat_t              head,
     output logic                        accept,
     output logic                        accept_gap,
-    output logic           [TAKE_W-1:0] take           [2],
+    output logic           [       1:0] take,
     output logic           [       1:0] done,
     output logic           [       1:0] count_duplicate,
     output logic           [       1:0] count_drop,
@@ -82,7 +82,8 @@ module dzh_feed_arb
   assign accept = acceptable[sel];
   assign accept_gap = gap[sel];
 
-  // dropped heads drain at full rate beside the decoder
+  // Dropped heads drain at full rate beside the decoder. A line that is taken gives up its whole
+  // head beat.
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       take[x] = '0;
@@ -91,7 +92,7 @@ module dzh_feed_arb
       count_drop[x] = 1'b0;
       count_short[x] = 1'b0;
       if (drain[x] || short_packet[x] || drop[x]) begin
-        take[x] = head_line[x].valid ? head_line[x].count : '0;
+        take[x] = head_line[x].valid;
         done[x] = head_line[x].valid && head_line[x].eop;
         count_duplicate[x] = drop[x] && enable && !head_line[x].packet.overflow && duplicate[x];
         count_drop[x] = drop[x] && !count_duplicate[x];

@@ -5,7 +5,7 @@ module dzh_feed_intake
     input  logic                         clk,
     input  logic                         rst,
     input  dzh_feed_beat_t               head,
-    output logic            [TAKE_W-1:0] take,
+    output logic                         take,
     output logic                         done,
     input  logic                         accept,
     input  logic                         accept_gap,
@@ -40,7 +40,7 @@ module dzh_feed_intake
     commit = commit_pending && !busy;
     header_accept = !busy && !commit_pending && head.valid && accept;
     taking = header_accept || (in_packet && head.valid && room);
-    take = taking ? head.count : '0;
+    take = taking;
     done = taking && head.eop;
   end
 

@@ -10,7 +10,7 @@ module dzh_feed_line
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [  TS_W-1:0] rx_ts,
     output dzh_feed_beat_t                 head,
-    input  logic              [TAKE_W-1:0] take,
+    input  logic                           take,
     input  logic                           done,
     output logic                           drop,
     output logic                           full,
@@ -148,10 +148,24 @@ module dzh_feed_line
   logic from_queue;
   logic from_write;
   logic [TAKE_W:0] count_cap;
-  logic [OFS_W-1:0] avail;
   logic [TAKE_W:0] count;
   logic [COLS-1:0][7:0] bypass_data;
-  logic [OFS_W-1:0] behind;
+  logic [OFS_W-1:0] behind_first;
+  logic [OFS_W-1:0] behind_more;
+
+  typedef enum logic [1:0] {
+    SHAPE_HELD,
+    SHAPE_FIRST,
+    SHAPE_MORE,
+    SHAPE_STORED
+  } shape_e;
+
+  localparam int SHAPES = 4;
+
+  shape_e head_shape;
+  logic [OFS_W-1:0] shape_len[SHAPES];
+  logic [TAKE_W:0] shape_count[SHAPES];
+  logic [SHAPES-1:0] shape_whole;
 
   always_comb begin
     incoming = '{
@@ -178,12 +192,20 @@ module dzh_feed_line
     if (head_receiving) begin
       head_len = !beat_in_packet ? in_end : beat_overflow ? in_base : in_new_end[OFS_W-1:0];
       head_ended = beat_ends;
+      if (!beat_in_packet || beat_overflow) begin
+        head_shape = SHAPE_HELD;
+      end else if (payload.first) begin
+        head_shape = SHAPE_FIRST;
+      end else begin
+        head_shape = SHAPE_MORE;
+      end
       head_cut = beat_in_packet && (payload.cut || beat_overflow);
       head_record.packet.overflow = head_record.packet.overflow || beat_overflow;
     end else begin
       head_len   = head_record.len;
       head_ended = 1'b1;
       head_cut   = head_record.cut;
+      head_shape = SHAPE_STORED;
     end
 
     // verdicts are forwarded so that a packet finished in the cycle its verdict arrives
@@ -196,7 +218,6 @@ module dzh_feed_line
 
     from_queue = queue_count != '0 && (queue_row[queue_rd] == rd_row);
     from_write = !from_queue && (rd_row == write_row);
-    avail = head_len - rd_ofs;
     count_cap = (rd_ofs == '0) ? (TAKE_W + 1)'(COLS) : (TAKE_W + 1)'(BEAT_BYTES);
     if (from_queue && ((TAKE_W + 1)'(COLS) - (TAKE_W + 1)'(rd_ofs[COL_W-1:0]) < count_cap)) begin
       count_cap = (TAKE_W + 1)'(COLS) - (TAKE_W + 1)'(rd_ofs[COL_W-1:0]);
@@ -204,20 +225,38 @@ module dzh_feed_line
     if (!from_queue && !from_write) begin
       count_cap = '0;
     end
-    count  = (avail < OFS_W'(count_cap)) ? (TAKE_W + 1)'(avail) : count_cap;
 
-    // input bytes take only the columns after the unread part of the write row, because the
-    // input may wrap into columns that the reader has still to take from the write row
-    behind = in_base - rd_ofs;
+    // The count is worked out for every length the head can have, and the admission of a new
+    // packet, which comes late, only selects one. An overflowing beat never starts a packet.
+    shape_len[SHAPE_HELD] = in_end;
+    shape_len[SHAPE_FIRST] = OFS_W'(in_bytes);
+    shape_len[SHAPE_MORE] = in_end + OFS_W'(in_bytes);
+    shape_len[SHAPE_STORED] = head_record.len;
+    for (int k = 0; k < SHAPES; k++) begin
+      logic [OFS_W-1:0] shape_avail;
+      shape_avail = shape_len[k] - rd_ofs;
+      shape_count[k] = (shape_avail < OFS_W'(count_cap)) ? (TAKE_W + 1)'(shape_avail) : count_cap;
+      shape_whole[k] = shape_avail <= OFS_W'(count_cap);
+    end
+    count = shape_count[head_shape];
+
+    // Input bytes take only the columns after the unread part of the write row, because the
+    // input may wrap into columns that the reader has still to take from the write row. The
+    // first beat of a packet starts at offset 0, so both cases are compared ahead.
+    behind_first = '0 - rd_ofs;
+    behind_more = in_end - rd_ofs;
     for (int c = 0; c < COLS; c++) begin
       logic [COL_W-1:0] distance;
+      logic             after;
       distance = COL_W'(c) - rd_ofs[COL_W-1:0];
-      bypass_data[c] = (in_keep[c] && beat_in_packet && head_receiving &&
-                        OFS_W'(distance) >= behind) ? in_data[c] : write_buf[c];
+      after = (payload.valid && payload.first) ? OFS_W'(distance) >= behind_first :
+          OFS_W'(distance) >= behind_more;
+      bypass_data[c] = (in_keep[c] && beat_in_packet && head_receiving && after) ? in_data[c] :
+          write_buf[c];
     end
 
     head = '0;
-    head.eop = head_ended && (OFS_W'(count) == avail);
+    head.eop = head_ended && shape_whole[head_shape];
     head.cut = head.eop && head_cut;
     head.valid = have_head && (count != 0 || head.eop);
     head.lo = rd_ofs;
@@ -229,20 +268,40 @@ module dzh_feed_line
   // consumption
   logic [ROW_W-1:0] rd_row_next;
   logic [OFS_W-1:0] rd_ofs_next;
+  logic [1:0] row_step;
+  logic [ROW_W-1:0] row_ahead[3];
+  logic [2:0] queue_head_at;
   logic pop_queue;
 
+  // The decoder decides late whether it takes the head beat, so the read position is worked out
+  // for both outcomes from the head count, and take and done only select a result.
   always_comb begin
-    logic [COL_W+1:0] column_sum;
-    column_sum  = (COL_W + 2)'(rd_ofs[COL_W-1:0]) + (COL_W + 2)'(take);
-    rd_row_next = rd_row + ROW_W'(column_sum[COL_W+1:COL_W]);
-    rd_ofs_next = rd_ofs + OFS_W'(take);
-    if (done) begin
-      rd_ofs_next = '0;
-      if (column_sum[COL_W-1:0] != '0) begin
-        rd_row_next = rd_row_next + 1'b1;
-      end
+    logic [COL_W:0] column_sum;
+    logic [1:0] step_taken;
+    logic [1:0] step_taken_done;
+    logic [1:0] step_done;
+    for (int k = 0; k < 3; k++) begin
+      row_ahead[k] = rd_row + ROW_W'(k);
+      queue_head_at[k] = queue_row[queue_rd] == row_ahead[k];
     end
-    pop_queue = queue_count != '0 && (queue_row[queue_rd] != rd_row_next);
+
+    column_sum = {1'b0, rd_ofs[COL_W-1:0]} + (COL_W + 1)'(count);
+    step_taken = {1'b0, column_sum[COL_W]};
+    step_taken_done = step_taken + 2'(column_sum[COL_W-1:0] != '0);
+    step_done = 2'(rd_ofs[COL_W-1:0] != '0);
+    case ({
+      take, done
+    })
+      2'b11:   row_step = step_taken_done;
+      2'b10:   row_step = step_taken;
+      2'b01:   row_step = step_done;
+      default: row_step = '0;
+    endcase
+
+    rd_ofs_next = done ? '0 : take ? rd_ofs + OFS_W'(count) : rd_ofs;
+    rd_row_next = row_step[1] ? row_ahead[2] : row_step[0] ? row_ahead[1] : row_ahead[0];
+    pop_queue = queue_count != '0 &&
+        !(row_step[1] ? queue_head_at[2] : row_step[0] ? queue_head_at[1] : queue_head_at[0]);
   end
 
   // rows pass through a write register, which takes the RAM port in the next cycle
@@ -287,11 +346,12 @@ module dzh_feed_line
   // The queue is a ring, so a pop moves only its read pointer. Its rows are written from the
   // read register and the write register alone, which keeps the late take of the walker away
   // from the row flops.
+  logic [ QUEUE_W-1:0] queue_count_kept;
   logic [ QUEUE_W-1:0] queue_count_next;
   logic [QUEUE_PW-1:0] queue_through;
 
-  assign queue_count_next = queue_count - QUEUE_W'(pop_queue) + QUEUE_W'(read_held) +
-      QUEUE_W'(write_through);
+  assign queue_count_kept = queue_count + QUEUE_W'(read_held) + QUEUE_W'(write_through);
+  assign queue_count_next = pop_queue ? queue_count_kept - 1'b1 : queue_count_kept;
   assign queue_through = queue_wr + QUEUE_PW'(read_held);
 
   // write side state
@@ -346,6 +406,7 @@ module dzh_feed_line
   logic record_write;
   logic [ROW_W:0] end_rows;
   logic [ROW_W:0] done_rows;
+  logic [ROW_W:0] ended_rows_kept;
 
   always_comb begin
     logic [OFS_W-1:0] end_len;
@@ -369,6 +430,7 @@ module dzh_feed_line
     end_len = beat_overflow ? in_base : in_new_end[OFS_W-1:0];
     end_rows = (ROW_W + 1)'((OFS_W + 1)'(end_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
     done_rows = (ROW_W + 1)'((OFS_W + 1)'(head_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
+    ended_rows_kept = ended_rows + (beat_ends ? end_rows : '0);
   end
 
   dzh_ram_sp #(
@@ -390,35 +452,50 @@ module dzh_feed_line
   logic [1:0] rq_valid_next;
   logic [REC_W-1:0] rq_index_next[2];
   record_t rq_data_next[2];
+  record_t rq_data_seen[2];
+  record_t record_read_seen;
+  record_t record_write_seen;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t with_verdict(record_t record, dzh_verdict_t arriving);
+    /* verilator lint_on UNUSEDSIGNAL */
+    record_t result;
+    result = record;
+    if (arriving.valid && arriving.port == record.packet.port &&
+        arriving.frame_id == record.packet.frame_id) begin
+      result.packet.verdict_valid = 1'b1;
+      result.packet.verdict_good  = arriving.good;
+    end
+    return result;
+  endfunction
 
   always_comb begin
-    record_pop = rq_valid[0] && rq_index[0] != record_rd + REC_W'(done);
+    // a verdict that comes after the next packet has started still reaches a queued record
+    rq_data_seen[0] = with_verdict(rq_data[0], verdict);
+    rq_data_seen[1] = with_verdict(rq_data[1], verdict);
+    record_read_seen = with_verdict(record_ram_rdata, verdict);
+    record_write_seen = with_verdict(record_ram_wdata, verdict);
+
+    // done comes late, so both outcomes are compared ahead
+    record_pop = rq_valid[0] &&
+        (done ? rq_index[0] != record_rd + 1'b1 : rq_index[0] != record_rd);
     record_through = record_write && !record_inflight && record_fetch_base == in_record &&
         (32'(rq_valid[0]) + 32'(rq_valid[1]) - 32'(record_pop) < 2);
     rq_kept = record_pop ? {1'b0, rq_valid[1]} : rq_valid;
     rq_index_next[0] = record_pop ? rq_index[1] : rq_index[0];
-    rq_data_next[0] = record_pop ? rq_data[1] : rq_data[0];
+    rq_data_next[0] = record_pop ? rq_data_seen[1] : rq_data_seen[0];
     rq_index_next[1] = rq_index[1];
-    rq_data_next[1] = rq_data[1];
+    rq_data_next[1] = rq_data_seen[1];
     rq_valid_next = rq_kept;
     if (record_inflight) begin
       rq_valid_next[rq_kept[0]] = 1'b1;
       rq_index_next[rq_kept[0]] = record_inflight_index;
-      rq_data_next[rq_kept[0]] = record_ram_rdata;
+      rq_data_next[rq_kept[0]] = record_read_seen;
     end
     if (record_through) begin
       rq_valid_next[rq_kept[0]||record_inflight] = 1'b1;
       rq_index_next[rq_kept[0]||record_inflight] = in_record;
-      rq_data_next[rq_kept[0]||record_inflight] = record_ram_wdata;
-    end
-
-    // a verdict that comes after the next packet has started still reaches a queued record
-    for (int i = 0; i < 2; i++) begin
-      if (verdict.valid && verdict.port == rq_data_next[i].packet.port &&
-          verdict.frame_id == rq_data_next[i].packet.frame_id) begin
-        rq_data_next[i].packet.verdict_valid = 1'b1;
-        rq_data_next[i].packet.verdict_good  = verdict.good;
-      end
+      rq_data_next[rq_kept[0]||record_inflight] = record_write_seen;
     end
   end
 
@@ -434,7 +511,7 @@ module dzh_feed_line
       record_fetch <= '0;
     end else begin
       record_count <= record_count + (REC_W + 1)'(accept_new) - (REC_W + 1)'(done);
-      ended_rows <= ended_rows + (beat_ends ? end_rows : '0) - (done ? done_rows : '0);
+      ended_rows <= done ? ended_rows_kept - done_rows : ended_rows_kept;
       if (done) begin
         record_rd <= record_rd + 1'b1;
       end

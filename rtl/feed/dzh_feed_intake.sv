@@ -5,7 +5,7 @@ module dzh_feed_intake
     input  logic                         clk,
     input  logic                         rst,
     input  dzh_feed_beat_t               head,
-    output logic            [TAKE_W-1:0] take,
+    output logic                         take,
     output logic                         done,
     input  logic                         accept,
     input  logic                         accept_gap,
@@ -40,8 +40,21 @@ module dzh_feed_intake
     commit = commit_pending && !busy;
     header_accept = !busy && !commit_pending && head.valid && accept;
     taking = header_accept || (in_packet && head.valid && room);
-    take = taking ? head.count : '0;
+    take = taking;
     done = taking && head.eop;
+  end
+
+  // The verdict state is taken from the record when the header is accepted and kept for the
+  // whole packet. A verdict that arrives later never turns a cut-through packet good.
+  dzh_vstate_e packet_vstate;
+  dzh_vstate_e beat_vstate;
+
+  always_comb begin
+    beat_vstate = packet_vstate;
+    if (header_accept) begin
+      beat_vstate = (head.packet.verdict_valid && head.packet.verdict_good) ? VSTATE_GOOD :
+          VSTATE_PENDING;
+    end
   end
 
   // beat over earlier bytes
@@ -62,7 +75,8 @@ module dzh_feed_intake
         lo: POS_W'(head.lo),
         hi: POS_W'(head.lo) + POS_W'(head.count),
         view: view,
-        packet: head.packet
+        packet: head.packet,
+        vstate: beat_vstate
     };
   end
 
@@ -86,8 +100,10 @@ module dzh_feed_intake
     if (rst) begin
       in_packet <= 1'b0;
       held <= '0;
+      packet_vstate <= VSTATE_PENDING;
     end else begin
       held <= held + 2'(taking) - 2'(pop);
+      packet_vstate <= beat_vstate;
       if (header_accept) begin
         in_packet <= !head.eop;
       end else if (taking && head.eop) begin

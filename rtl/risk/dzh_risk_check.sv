@@ -51,7 +51,7 @@ module dzh_risk_check
     logic [TH_W-1:0]       delta_after_slot0;
     logic [1:0][TH_W-1:0]  pos_limit;
     logic [63:0]           notional_delta;
-    logic [1:0][SUM_W-1:0] amount;
+    logic [63:0]           amount;
     logic [TH_W-1:0]       collar_low;
     logic [TH_W-1:0]       collar_high;
     logic                  qty_bad;
@@ -89,44 +89,6 @@ module dzh_risk_check
   assign host_profile_set  = host_s1.data[141];
   assign host_values       = instr_of(host_s1.data[INSTR_WORD_W-1:0]);
 
-  // magnitude times quantity, left as a carry-save pair so stage 1 has no carry chain
-  localparam int PRODUCT_ROWS = 33;
-  localparam int PRODUCT_LEVELS = 8;
-  localparam int ROWS_AT[PRODUCT_LEVELS+1] = '{33, 22, 15, 10, 7, 5, 4, 3, 2};
-
-  function automatic logic [1:0][SUM_W-1:0] product_pair(logic [31:0] magnitude, logic [31:0] qty,
-                                                         logic negative);
-    logic [PRODUCT_ROWS-1:0][SUM_W-1:0] rows;
-    logic [PRODUCT_ROWS-1:0][SUM_W-1:0] next;
-    logic [1:0][SUM_W-1:0] pair;
-    int groups;
-
-    // one's complement magnitude, corrected by one more qty for a negative price
-    for (int r = 0; r < 32; r++) begin
-      rows[r] = qty[r] ? SUM_W'(magnitude) << r : '0;
-    end
-    rows[32] = negative ? SUM_W'(qty) : '0;
-
-    for (int level = 0; level < PRODUCT_LEVELS; level++) begin
-      groups = ROWS_AT[level] / 3;
-      next   = '0;
-      for (int g = 0; g < PRODUCT_ROWS / 3; g++) begin
-        if (g < groups) begin
-          pair = compress(rows[3*g], rows[3*g+1], rows[3*g+2]);
-          next[2*g] = pair[0];
-          next[2*g+1] = pair[1];
-        end
-      end
-      for (int r = 0; r < 2; r++) begin
-        if (3 * groups + r < ROWS_AT[level]) begin
-          next[2*groups+r] = rows[3*groups+r];
-        end
-      end
-      rows = next;
-    end
-    return rows[1:0];
-  endfunction
-
   // stage 1
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_stage1
     logic enter_here;
@@ -140,8 +102,8 @@ module dzh_risk_check
       logic        [INSTR_W-1:0] instr;
       logic                      valid;
       dzh_side_e                 side;
-      logic signed [       31:0] price;
       logic        [       31:0] qty;
+      logic        [       63:0] notional;
       logic                      host_same;
 
       if (i == ITEM_HOST) begin : g_host
@@ -149,16 +111,16 @@ module dzh_risk_check
         assign instr = host_enter.instr;
         assign valid = enter_here;
         assign side = SIDE_BUY;
-        assign price = '0;
         assign qty = '0;
+        assign notional = '0;
         assign host_same = 1'b0;
       end else begin : g_slot
         assign view = slot_view[v][i];
         assign instr = dec[v][i].instr;
         assign valid = dec[v][i].valid;
         assign side = dec[v][i].side;
-        assign price = dec[v][i].price;
         assign qty = dec[v][i].qty;
+        assign notional = dec[v][i].notional;
         assign host_same = enter_here && host_enter.instr == instr;
       end
 
@@ -168,7 +130,7 @@ module dzh_risk_check
         logic [TH_W-1:0] own;
         logic [TH_W-1:0] host_delta;
         logic [TH_W-1:0] slot0_delta;
-        logic [31:0] magnitude;
+        logic [1:0][TH_W-1:0] reach;
 
         it       = '0;
         it.valid = valid;
@@ -216,12 +178,19 @@ module dzh_risk_check
         end
         it.pos_delta = i == ITEM_HOST ? $unsigned(TH_W'(enter_values.pos)) : host_delta + own;
         it.delta_after_slot0 = host_delta + own + slot0_delta;
+
+        // the quantity terms are summed beside the view select, so a single subtraction
+        // follows the limit
         if (it.buy) begin
-          it.pos_limit[0] = TH_W'(view.limit.max_long) - quantity - host_delta;
-          it.pos_limit[1] = TH_W'(view.limit.max_long) - quantity - host_delta - slot0_delta;
+          reach[0] = quantity + host_delta;
+          reach[1] = quantity + host_delta + slot0_delta;
         end else begin
-          it.pos_limit[0] = quantity - TH_W'(view.limit.max_short) - host_delta;
-          it.pos_limit[1] = quantity - TH_W'(view.limit.max_short) - host_delta - slot0_delta;
+          reach[0] = quantity - host_delta;
+          reach[1] = quantity - host_delta - slot0_delta;
+        end
+        for (int a = 0; a < 2; a++) begin
+          it.pos_limit[a] = it.buy ? TH_W'(view.limit.max_long) - reach[a] :
+              reach[a] - TH_W'(view.limit.max_short);
         end
 
         // notional amount, summed in stage 2
@@ -232,8 +201,7 @@ module dzh_risk_check
           it.notional_from_host = 1'b1;
           it.state.notional = enter_values.notional;
         end
-        magnitude       = $unsigned(price) ^ {32{price[31]}};
-        it.amount       = product_pair(magnitude, qty, price[31]);
+        it.amount       = notional;
 
         // collar and quantity
         it.collar_low   = $unsigned(TH_W'(it.state.ref_px)) - TH_W'(view.limit.collar);
@@ -365,11 +333,9 @@ module dzh_risk_check
         pos = TH_W'($signed(base_pos[v][s]));
 
         // new notional without and with the older slot of this cycle
-        pair =
-            compress(SUM_W'(base_notional[v][s]), item_s1[v][s].amount[0], item_s1[v][s].amount[1]);
-        pair = compress(pair[0], pair[1], $unsigned(SUM_W'($signed(item_s1[v][s].notional_delta))));
-        pair_after = compress(pair[0], pair[1], item_s1[v][0].amount[0]);
-        pair_after = compress(pair_after[0], pair_after[1], item_s1[v][0].amount[1]);
+        pair = compress(SUM_W'(base_notional[v][s]), SUM_W'(item_s1[v][s].amount),
+                        $unsigned(SUM_W'($signed(item_s1[v][s].notional_delta))));
+        pair_after = compress(pair[0], pair[1], SUM_W'(item_s1[v][0].amount));
         notional_after[v][s][0] = 64'(pair[0] + pair[1]);
         notional_after[v][s][1] = 64'(pair_after[0] + pair_after[1]);
 

@@ -70,6 +70,16 @@ module tb_risk;
   int unsigned next_tag[NUM_VENUES];
   longint unsigned seq_count = 0;
 
+  // magnitude of the wrapped 32-bit price times the quantity
+  function automatic longint unsigned notional_of(logic signed [PRICE_W-1:0] price,
+                                                  logic [QTY_W-1:0] qty);
+    longint px;
+    longint unsigned magnitude;
+    px = longint'(price);
+    magnitude = px < 0 ? longint'(-px) : px;
+    return magnitude * longint'(qty);
+  endfunction
+
   function automatic void add_message(int v, longint at, int index, bit want_decision, int session,
                                       dzh_side_e side, int unsigned qty, longint price,
                                       int distance);
@@ -102,6 +112,7 @@ module tb_risk;
     d.side = side;
     d.price = PRICE_W'(price);
     d.qty = qty;
+    d.notional = notional_of(d.price, d.qty);
     d.seq = seq_count++;
     d.key = 32'(index);
     sched_dec[when][v].push_back(d);

@@ -125,12 +125,14 @@ Decisions
      - Instrument and rule index of the matching hash slot
    * - session, side, price, qty
      - From the action
+   * - notional
+     - The magnitude of price times qty, unsigned (64 bits)
    * - seq
      - Sequence number of the message
    * - key
      - Field slot 0
-   * - trig_port, trig_frame, rx_ts
-     - Port, frame id and RX timestamp of the message
+   * - trig_port, trig_frame, trig_vstate, rx_ts
+     - Port, frame id, verdict state and RX timestamp of the message
 
 Let X be the latest cycle in which the key or a field that the rule reads lands on dzh_msg_if.
 The decision is valid on ``dec[venue]`` in cycle X+6, for every position of the key and of the
@@ -142,8 +144,13 @@ order.
 
 A message whose rule reads a field that the message ends without makes no decision, and is
 counted in MISSING. Rule evaluation does not depend on ``malformed`` or on the frame's verdict.
-The message attributes ``type_index``, ``seq``, ``port``, ``frame_id`` and ``rx_ts`` are taken
-from its start cycle.
+The message attributes ``type_index``, ``seq``, ``port``, ``frame_id``, ``vstate`` and ``rx_ts``
+are taken from its start cycle.
+
+The notional is exact for every price and quantity. A price of -2^31 gives a magnitude of 2^31,
+so the product is below 2^63 even for a quantity of 0xFFFFFFFF. dzh_trig forms the price and
+quantity in the cycle after the rule and state are read, and the product in the cycle after
+that, so the notional adds no cycle to the decision.
 
 Prefetch
 ^^^^^^^^
@@ -191,6 +198,10 @@ Latency
      - K+3
    * - Rule and state available
      - K+4
+   * - Price and quantity formed
+     - Y+1, where Y is K+4 or the cycle after X, whichever is later
+   * - Notional formed
+     - Y+2
    * - Last field read by the rule lands
      - X, at or after K
    * - Decision on ``dec[venue]``

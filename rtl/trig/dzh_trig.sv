@@ -30,6 +30,7 @@ module dzh_trig
     logic [SEQ_W-1:0]                  seq;
     logic [PORT_W-1:0]                 port;
     logic [FRAME_ID_W-1:0]             frame_id;
+    dzh_vstate_e                       vstate;
     logic [TS_W-1:0]                   rx_ts;
   } context_t;
 
@@ -77,6 +78,7 @@ module dzh_trig
               context_d[c].seq        = msg.msg[s].seq;
               context_d[c].port       = msg.msg[s].port;
               context_d[c].frame_id   = msg.msg[s].frame_id;
+              context_d[c].vstate     = msg.msg[s].vstate;
               context_d[c].rx_ts      = msg.msg[s].rx_ts;
               key_seen_d[c]           = 1'b0;
             end
@@ -343,6 +345,7 @@ module dzh_trig
       .seq       (snap.seq),
       .port      (snap.port),
       .frame_id  (snap.frame_id),
+      .vstate    (snap.vstate),
       .rx_ts     (snap.rx_ts),
       .decision  (decision)
   );

@@ -20,6 +20,7 @@ module dzh_trig_eval
     input logic            [     SEQ_W-1:0]              seq,
     input logic            [    PORT_W-1:0]              port,
     input logic            [FRAME_ID_W-1:0]              frame_id,
+    input dzh_vstate_e                                   vstate,
     input logic            [      TS_W-1:0]              rx_ts,
 
     output dzh_decision_t [MSG_SLOTS-1:0] decision
@@ -51,11 +52,12 @@ module dzh_trig_eval
   logic signed   [          33:0]      select_base      [CONDITIONS];
   logic signed   [          31:0]      select_value     [CONDITIONS];
   logic signed   [   PRICE_W-1:0]      select_price;
-  logic signed   [          15:0]      select_price_ofs;
-  logic                                select_qty_field;
-  logic          [   FIELD_W-1:0]      select_qty_value;
-  logic          [          23:0]      select_qty;
+  logic          [     QTY_W-1:0]      select_qty;
+  logic          [   FIELD_W-1:0]      qty_value;
   dzh_decision_t                       select_record;
+
+  // price and quantity settle here, so the next cycle holds only the product
+  assign qty_value = field[action.qty_src];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -75,11 +77,12 @@ module dzh_trig_eval
         select_base[j] <= '0;
       end
     end
-    select_price             <= PRICE_W'(operand(action.price_src, field, state));
-    select_price_ofs         <= action.price_ofs;
-    select_qty_field         <= action.qty_src != '0;
-    select_qty_value         <= field[action.qty_src];
-    select_qty               <= action.qty;
+    select_price <= PRICE_W'(operand(action.price_src, field, state)) + PRICE_W'(action.price_ofs);
+    if (action.qty_src != '0 && qty_value < FIELD_W'(action.qty)) begin
+      select_qty <= QTY_W'(qty_value);
+    end else begin
+      select_qty <= QTY_W'(action.qty);
+    end
 
     select_record            <= '0;
     select_record.valid      <= 1'b1;
@@ -93,6 +96,7 @@ module dzh_trig_eval
     select_record.key        <= field[0][KEY_W-1:0];
     select_record.trig_port  <= port;
     select_record.trig_frame <= frame_id;
+    select_record.trig_vstate <= vstate;
     select_record.rx_ts      <= rx_ts;
   end
 
@@ -120,13 +124,10 @@ module dzh_trig_eval
     end
     fire = select_valid && (&condition_true);
 
-    record = select_record;
-    record.price = select_price + PRICE_W'(select_price_ofs);
-    if (select_qty_field && select_qty_value < FIELD_W'(select_qty)) begin
-      record.qty = QTY_W'(select_qty_value);
-    end else begin
-      record.qty = QTY_W'(select_qty);
-    end
+    record          = select_record;
+    record.price    = select_price;
+    record.qty      = select_qty;
+    record.notional = notional_of(select_price, select_qty);
   end
 
   // delay line to a fixed distance from the last field read

@@ -219,6 +219,7 @@ module dzh_book_trig_tb;
   bit            [63:0] message_seq      [MAX_MESSAGES];
   bit            [ 2:0] message_port     [MAX_MESSAGES];
   bit            [15:0] message_frame    [MAX_MESSAGES];
+  dzh_vstate_e          message_vstate   [MAX_MESSAGES];
   bit            [63:0] message_ts       [MAX_MESSAGES];
   dzh_book_op_e         type_op          [   NUM_TYPES];
 
@@ -233,6 +234,7 @@ module dzh_book_trig_tb;
   int                   cover_condition  [           2] [2] [8][2];
   int                   cover_price      [           2];
   int                   cover_qty        [           3];
+  int                   cover_notional   [           4];
   int                   expect_lookups;
   int                   expect_misses;
 
@@ -254,6 +256,16 @@ module dzh_book_trig_tb;
       return message_field[k][code];
     end
     return book_value(s, int'(code));
+  endfunction
+
+  // magnitude of the wrapped 32-bit price times the quantity, in 64-bit integers
+  function automatic longint unsigned notional_ref(logic signed [PRICE_W-1:0] price,
+                                                   logic [QTY_W-1:0] qty);
+    longint px;
+    longint unsigned magnitude;
+    px = longint'(price);
+    magnitude = px < 0 ? longint'(-px) : px;
+    return magnitude * longint'(qty);
   endfunction
 
   // model of one message in stream order
@@ -338,7 +350,14 @@ module dzh_book_trig_tb;
         record.key = message_field[k][0][31:0];
         record.trig_port = message_port[k];
         record.trig_frame = message_frame[k];
+        record.trig_vstate = message_vstate[k];
         record.rx_ts = message_ts[k];
+        record.notional = notional_ref(record.price, record.qty);
+        cover_notional[0] += int'(record.price < 0);
+        cover_notional[1] += int'(record.price == PRICE_W'(32'h80000000));
+        cover_notional[2] += int'(record.qty == QTY_W'(24'hffffff));
+        cover_notional[3] += int'(record.price == PRICE_W'(32'h80000000) &&
+                                  record.qty == QTY_W'(24'hffffff));
         expect_fire[k] = fire;
         expect_needed[k] = needed;
         expect_record[k] = record;
@@ -414,6 +433,7 @@ module dzh_book_trig_tb;
       out[slot].seq = message_seq[k];
       out[slot].port = message_port[k];
       out[slot].frame_id = message_frame[k];
+      out[slot].vstate = message_vstate[k];
       out[slot].rx_ts = message_ts[k];
       for (int f = 0; f < NUM_SLOTS; f++) begin
         int last_byte;
@@ -621,6 +641,7 @@ module dzh_book_trig_tb;
     message_seq[k] = 64'h1000 + 64'(k);
     message_port[k] = 3'($urandom_range(1));
     message_frame[k] = 16'($urandom());
+    message_vstate[k] = dzh_vstate_e'($urandom_range(2));
     message_ts[k] = {$urandom(), $urandom()};
   endfunction
 
@@ -639,6 +660,7 @@ module dzh_book_trig_tb;
     message_seq[k] = 64'h1000 + 64'(k);
     message_port[k] = '0;
     message_frame[k] = '0;
+    message_vstate[k] = VSTATE_PENDING;
     message_ts[k] = '0;
   endfunction
 
@@ -1182,6 +1204,66 @@ module dzh_book_trig_tb;
     malformed_chance = 2;
     build_stream(count);
     run_stream(rate);
+  endtask
+
+  // prices and quantities at the ends of their ranges, so the product covers its widest operands
+  task automatic test_notional();
+    longint corner[8] = '{
+        longint'(32'h80000000),
+        longint'(32'h7fffffff),
+        longint'(32'hffffffff),
+        longint'(32'h80000001),
+        64'h0000_0000_00ff_ffff,
+        64'hffff_ffff_ff00_0000,
+        0,
+        1
+    };
+    value_spread = 0;
+    for (int i = 0; i < NUM_INSTR; i++) instrument_rule[i] = i % 64;
+    make_keys(64, 3, 1, 4);
+    for (int r = 0; r < NUM_RULES; r++) begin
+      rule_model[r] = '{default: '0};
+      if (r < 64) begin
+        rule_model[r].type_mask = '1;
+        rule_model[r].enable = 1'b1;
+        rule_model[r].session = 3'(r % 8);
+        rule_model[r].side = 1'(r / 8);
+        rule_model[r].price_src = r % 4 == 3 ? 4'(8 + 2 * $urandom_range(2)) : 4'(1 + r % 7);
+        rule_model[r].price_ofs = r % 2 == 0 ? 16'd0 : 16'($urandom());
+        rule_model[r].qty_src = r % 3 == 0 ? 3'd0 : 3'(1 + (r / 3) % 7);
+        rule_model[r].qty = r % 5 == 0 ? 24'($urandom()) : 24'hffffff;
+      end
+      write_rule(r, rule_model[r]);
+    end
+    for (int n = 0; n < 64; n++) begin
+      int instr;
+      book_t s;
+      instr = (n * 3 + 1) % NUM_INSTR;
+      s.bid_px = 32'(corner[$urandom_range(3)]);
+      s.bid_qty = $urandom();
+      s.ask_px = n % 2 == 0 ? 32'h80000000 : $urandom();
+      s.ask_qty = $urandom();
+      s.last_px = $urandom();
+      s.last_qty = $urandom();
+      book_model[instr] = s;
+      table_write(TBL_BOOK_STATE, instr, {
+                  64'd0, s.last_qty, s.last_px, s.ask_qty, s.ask_px, s.bid_qty, s.bid_px});
+    end
+    field_chance = 100;
+    length_min = 16;
+    length_max = 48;
+    for (int k = 0; k < 3000; k++) begin
+      add_random_message(key_pool[$urandom_range(key_pool.size() - 1)]);
+      for (int f = 1; f < NUM_SLOTS; f++) begin
+        if ($urandom_range(3) != 0) message_field[message_count-1][f] = corner[$urandom_range(7)];
+      end
+    end
+    run_stream(9.697);
+    $display("notional: %0d negative prices, %0d at -2^31, %0d at the largest quantity, %0d both",
+             cover_notional[0], cover_notional[1], cover_notional[2], cover_notional[3]);
+    for (int c = 0; c < 4; c++) begin
+      if (cover_notional[c] == 0) fail($sformatf("notional corner %0d not seen", c));
+    end
   endtask
 
   task automatic test_two_decisions();
@@ -1731,6 +1813,7 @@ module dzh_book_trig_tb;
       "fixed_delay_10g":   test_fixed_delay(3.879, 23000);
       "fixed_delay_burst": test_fixed_delay(16.0, 8000);
       "two_decisions":     test_two_decisions();
+      "notional":          test_notional();
       "host":              test_host();
       "reset_mid":         test_reset_mid();
       "host_traffic":      test_host_traffic();

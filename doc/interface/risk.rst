@@ -47,7 +47,9 @@ Checks
 ^^^^^^
 
 A decision is accepted only if every check below passes. When several fail, the first in the
-table is reported. Quantities are unsigned, prices and positions are two's complement.
+table is reported. Quantities are unsigned, prices and positions are two's complement. The
+decision's ``notional`` field holds abs(price) x qty as formed by dzh_trig, and risk uses it as
+it arrives without forming the product again.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +90,7 @@ table is reported. Quantities are unsigned, prices and positions are two's compl
      - A sell with position - qty < -MAX_SHORT.
    * - 10
      - ``REJ_NOTIONAL``
-     - notional + abs(price) x qty > MAX_NOTIONAL, with the product and sum exact.
+     - notional + the decision's notional > MAX_NOTIONAL, with the sum exact.
    * - 11
      - ``REJ_TOKENS``
      - The session has no token.
@@ -103,8 +105,8 @@ table is reported. Quantities are unsigned, prices and positions are two's compl
      - ``REJ_LOG``
      - The order log room is zero.
 
-An accepted order adds qty to the position (buy) or subtracts it (sell), adds
-abs(price) x qty to the open notional, takes one token, adds ORDER_BYTES to the session's
+An accepted order adds qty to the position (buy) or subtracts it (sell), adds the decision's
+notional to the open notional, takes one token, adds ORDER_BYTES to the session's
 pending bytes, and takes one place of queue room and one of log room. A rejected decision
 changes nothing but the reject counters. The order carries the session's mode as it stands when
 the order is accepted, and an order id. Order ids count accepted orders from zero after reset,

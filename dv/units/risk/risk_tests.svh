@@ -443,6 +443,61 @@ task automatic test_host_hold();
   expect_seen("granted reservations", granted_seen);
 endtask
 
+// prices and quantities at the ends of their ranges, with open notionals near 2^64
+task automatic test_notional_extremes();
+  longint prices[6] = '{-64'sd2147483648, 64'sd2147483647, -64'sd1, -64'sd2147483647, 64'sd1, 64'sd0};
+  int unsigned quantities[6] = '{32'hffffffff, 32'h7fffffff, 32'h80000000, 32'h40000000, 1, 0};
+  longint unsigned notionals[4] = '{64'd0, 64'h8000_0000_0000_0000, 64'hffff_fffe_0000_0000,
+                                    64'hbfff_ffff_0000_0000};
+  longint unsigned ceilings[4] = '{64'hffff_ffff_ffff_ffff, 64'h8000_0000_0000_0000,
+                                   64'h4000_0000_8000_0000, 64'hffff_ff00_0000_0000};
+  int extreme_decisions;
+  pool_size = 8;
+  load_tables(100, 100);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    for (int p = 0; p < 4; p++) begin
+      limit_t l;
+      l = '{max_long: 32'h7fffffff, max_short: 32'h7fffffff, max_qty: 32'hffffffff,
+            max_notional: ceilings[p], collar: 32'hffffffff};
+      set_limit(v, p, l);
+      model.limit[v][p] = l;
+    end
+    for (int i = 0; i < pool_size; i++) begin
+      ref_of[v][i] = 0;
+      set_instr(v, pool[v][i], 0, notionals[i%4], 0, i % 4);
+    end
+  end
+  setup_sessions(1000, 0, 0, 1 << 20);
+  extreme_decisions = 0;
+  for (int round = 0; round < 150; round++) begin
+    int v;
+    int i;
+    longint at;
+    v = $urandom_range(NUM_VENUES - 1);
+    i = $urandom_range(pool_size - 1);
+    adjust_instr(v, pool[v][i], 1, 0, 1, notionals[$urandom_range(3)] + $urandom(), 0, 0);
+    at = free_pre_cycle(v, cycle + 4);
+    for (int k = 0; k < 3; k++) begin
+      longint price;
+      int unsigned qty;
+      price = prices[$urandom_range(5)];
+      qty = quantities[$urandom_range(5)];
+      if ($urandom_range(3) == 0) price = longint'(int'($urandom()));
+      if ($urandom_range(3) == 0) qty = $urandom();
+      if (price == -64'sd2147483648 && qty == 32'hffffffff) extreme_decisions++;
+      add_message(v, at, i, 1, $urandom_range(sessions_used - 1), dzh_side_e'($urandom_range(1)),
+                  qty, price, 3 + k % 2);
+      at = free_pre_cycle(v, at + 1);
+    end
+    repeat (14) @(negedge clk);
+  end
+  repeat (20) @(negedge clk);
+  expect_seen("most negative price at the largest quantity", extreme_decisions);
+  expect_seen("accepted", accepted_seen);
+  expect_seen("REJ_NOTIONAL", reason_seen[REJ_NOTIONAL]);
+  expect_seen("REJ_LONG", reason_seen[REJ_LONG]);
+endtask
+
 task automatic run_test(string name);
   if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 6000;
   case (name)
@@ -455,6 +510,7 @@ task automatic run_test(string name);
     "risk_reset": test_reset();
     "risk_host_collide": test_host_collide();
     "risk_host_hold": test_host_hold();
+    "risk_notional_extremes": test_notional_extremes();
     default: test_random();
   endcase
 endtask

@@ -996,9 +996,7 @@ package dzh_ref_pkg;
       order.rule = rule_index;
       order.trig_port = frame.port;
       order.trig_frame = frame.frame_id;
-      // ord keeps the last 64 verdicts of a port, and an older trigger counts as bad
-      order.trig_good = rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt &&
-          frame_ids[frame.port] - 1 - frame.frame_id <= 63;
+      order.trig_good = trigger_good(frame);
       order.trigger = frame;
       order.timed = timed;
       orders[session].push_back(order);
@@ -1018,6 +1016,23 @@ package dzh_ref_pkg;
             qty
         );
       all_orders.push_back(order);
+    endfunction
+
+    // An order keeps its trigger's verdict however many frames its trigger port receives
+    // while it waits, so only the trigger frame itself decides.
+    function automatic bit trigger_good(tb_frame frame);
+      return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt;
+    endfunction
+
+    // A session host frame that names an order port other than its session's is refused when
+    // stored. Risk never sees it, so the session is not held and no window is reserved.
+    int port_refusals;
+
+    function automatic bit host_port_refused(int session, int port);
+      if (port < NUM_FEED_PORTS || port == NUM_FEED_PORTS + sessions[session].port) return 0;
+      port_refusals++;
+      raise_ord_event(FEV_HOST_REFUSED, session, 64'(port), REJ_NONE);
+      return 1;
     endfunction
 
     // Host frame reservations come in trigger order with the decisions around them. A refused

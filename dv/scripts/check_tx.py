@@ -12,6 +12,7 @@ TSHARK_FIELDS = [
     "eth.fcs.status",
     "ip.checksum.status",
     "tcp.checksum.status",
+    "ip.id",
     "ip.src",
     "tcp.srcport",
     "ip.dst",
@@ -64,7 +65,7 @@ def tshark_rows(path):
     return [dict(zip(TSHARK_FIELDS, line.split("|"))) for line in result.stdout.splitlines()]
 
 
-def check_good(path, sessions, errors):
+def check_good(path, sessions, ids, errors):
     frames = read_pcap(path)
     rows = tshark_rows(path)
     if len(rows) != len(frames):
@@ -88,6 +89,11 @@ def check_good(path, sessions, errors):
             if expected is not None and seq != expected:
                 errors.append(f"{path} frame {number}: session {key} sequence {seq}, expected {expected}")
             sessions[key] = (seq + length) & 0xFFFFFFFF
+            if ids is not None:
+                ip_id = int(row["ip.id"], 16)
+                if key in ids and ip_id != ids[key]:
+                    errors.append(f"{path} frame {number}: session {key} IPv4 ID {ip_id}, expected {ids[key]}")
+                ids[key] = (ip_id + 1) & 0xFFFF
     return len(frames)
 
 
@@ -104,6 +110,7 @@ def main():
     parser.add_argument("pcaps", nargs="+", help="pcaps of sent frames")
     parser.add_argument("--aborted", nargs="*", default=[], help="pcaps of aborted frames")
     parser.add_argument("--min-frames", type=int, default=0, help="fewest sent frames over all pcaps")
+    parser.add_argument("--ipid", action="store_true", help="check IPv4 ID continuity per TCP session")
     args = parser.parse_args()
 
     if shutil.which("tshark") is None:
@@ -111,12 +118,13 @@ def main():
         return 1
     errors = []
     sessions = {}
+    ids = {} if args.ipid else None
     total = 0
     try:
         for path in args.pcaps:
-            total += check_good(path, sessions, errors)
+            total += check_good(path, sessions, ids, errors)
         aborted = sum(check_aborted(path, errors) for path in args.aborted)
-    except (OSError, ValueError, RuntimeError) as error:
+    except (OSError, ValueError, RuntimeError, KeyError) as error:
         print(f"check_tx: {error}")
         return 1
     if total < args.min_frames:

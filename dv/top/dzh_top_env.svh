@@ -217,6 +217,11 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
   logic [31:0] seq;
   logic [15:0] id;
   if (frame.aborted) return score_aborted(frame, s);
+  if (raw_expect[frame.port].size() > 0 && same_frame(frame.data, raw_expect[frame.port][0])) begin
+    void'(raw_expect[frame.port].pop_front());
+    port_host_sent[frame.port]++;
+    return 1;
+  end
   if (s < 0) begin
     tb_error($sformatf("port %0d: frame of no session: %s", frame.port, hex(frame.data)));
     return 1;
@@ -700,6 +705,9 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
     for (int s = 0; s < NUM_SESSIONS; s++)
     if (host_expect[s].size() > 0)
       tb_error($sformatf("session %0d: %0d host frames not sent", s, host_expect[s].size()));
+    for (int p = 0; p < NUM_PORTS; p++)
+    if (raw_expect[p].size() > 0)
+      tb_error($sformatf("port %0d: %0d raw host frames not sent", p, raw_expect[p].size()));
   end
   if (log) check_log();
   if (counters) begin
@@ -723,6 +731,7 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
   for (int p = NUM_FEED_PORTS; p < NUM_PORTS; p++)
     command = {command, $sformatf(" %s/tx_p%0d_aborted.pcap", out_dir, p)};
   command = {command, $sformatf(" --min-frames %0d", orders_sent + host_sent)};
+  if (check_wire_ipid) command = {command, " --ipid"};
   status  = $system(command);
   if (status != 0) tb_error($sformatf("check_tx.py failed with status %0d", status));
 
@@ -793,11 +802,16 @@ task automatic send_host_frame(input int session, input int payload_bytes, input
   send_host_bytes(session, make_host_frame(session, payload_bytes), now);
 endtask
 
-task automatic send_host_bytes(input int session, input bytes_t f, input bit now = 0);
+task automatic send_host_bytes(input int session, input bytes_t f, input bit now = 0,
+                               input int port = -1);
   bytes_t record;
-  int reason = model.check_window ? model.host_request(session, f.size() - 54) : REJ_NONE;
+  bit other_port;
+  int reason = REJ_NONE;
   logic [63:0] header = '0;
-  header[2:0] = 3'(NUM_FEED_PORTS + model.sessions[session].port);
+  if (port < 0) port = NUM_FEED_PORTS + model.sessions[session].port;
+  other_port = model.host_port_refused(session, port);
+  if (!other_port && model.check_window) reason = model.host_request(session, f.size() - 54);
+  header[2:0] = 3'(port);
   header[8] = 1;
   header[18:16] = 3'(session);
   header[31:24] = 8'd14;
@@ -805,13 +819,27 @@ task automatic send_host_bytes(input int session, input bytes_t f, input bit now
   for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
   foreach (f[i]) record.push_back(f[i]);
   host_frames_offered++;
-  if (reason == REJ_NONE) begin
+  if (reason != REJ_NONE) begin
+    host_frames_refused++;
+  end else if (!other_port) begin
     host_expect[session].push_back(f);
     host_ip_ofs[session].push_back(14);
     host_tcp_ofs[session].push_back(34);
-  end else begin
-    host_frames_refused++;
   end
+  u_txi.send(record, now);
+endtask
+
+// a raw host frame, sent unchanged on the port in the order stored
+bytes_t raw_expect[NUM_PORTS][$];
+
+task automatic send_raw_bytes(input int port, input bytes_t f, input bit now = 0);
+  bytes_t record;
+  logic [63:0] header = '0;
+  header[2:0] = 3'(port);
+  for (int i = 0; i < 8; i++) record.push_back(header[8*i+:8]);
+  foreach (f[i]) record.push_back(f[i]);
+  raw_frames_offered++;
+  raw_expect[port].push_back(f);
   u_txi.send(record, now);
 endtask
 
@@ -923,14 +951,22 @@ function automatic tb_frame copy_frame(tb_frame original, int line);
   return frame;
 endfunction
 
+// time on the line of a frame of the given length without FCS, with its preamble and gap
+function automatic real line_cycles(int length, int port);
+  int blocks = (((length > 60) ? length : 60) + 24 + 7) / 8;
+  return real'(66 * blocks) / real'(word_bits(port));
+endfunction
+
 task automatic wait_sent(input int port, input int cycles = 0);
   while (rx_queue[port].size() > 0 || rx_current[port] != null) @(posedge core_clk);
   repeat (cycles) @(posedge core_clk);
 endtask
 
-// session sequence numbers on the wire, from the frames alone
+// session sequence numbers and IPv4 IDs on the wire, from the frames alone
 logic [31:0] wire_next[NUM_SESSIONS];
+logic [15:0] wire_id_next[NUM_SESSIONS];
 bit wire_started[NUM_SESSIONS];
+bit check_wire_ipid;
 
 function automatic void check_wire_seq(int session, tb_frame frame);
   int tcp = 14 + 4 * frame.data[14][3:0];
@@ -946,8 +982,13 @@ function automatic void check_wire_seq(int session, tb_frame frame);
                  frame.data
              )
              ));
+  if (check_wire_ipid && wire_started[session] && 16'(get_be(frame.data, 18, 2)) != wire_id_next[session])
+    tb_error($sformatf(
+             "invariant: session %0d frame has IPv4 ID %0d, the previous frame had %0d: %s",
+             session, get_be(frame.data, 18, 2), wire_id_next[session] - 16'd1, hex(frame.data)));
   wire_started[session] = 1;
   wire_next[session] = seq + 32'(length);
+  wire_id_next[session] = 16'(get_be(frame.data, 18, 2)) + 16'd1;
 endfunction
 
 // order frames that left with a good FCS, by session, token and key
@@ -1234,6 +1275,7 @@ function automatic void restart_scoreboard();
   foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
   foreach (port_host_sent[p]) port_host_sent[p] = 0;
   foreach (port_aborted[p]) port_aborted[p] = 0;
+  foreach (raw_expect[p]) raw_expect[p].delete();
   aborted_orders.delete();
   sent_seq.delete();
   sent_id.delete();
@@ -1245,6 +1287,9 @@ function automatic void restart_scoreboard();
     host_tcp_ofs[s].delete();
   end
 endfunction
+
+// ord PORT_REFUSED, the register after ERRORS
+localparam logic [15:0] ORD_PORT_REFUSED_ADDR = ORD_ERRORS + 16'h4;
 
 // counts of the host queues, order ports and line fronts
 int host_frames_offered;
@@ -1287,8 +1332,11 @@ task automatic check_more_counters();
   expect_counter(HOST_TXI_FRAMES, host_frames_offered + raw_frames_offered,
                  "host frames passed to ord");
   expect_counter(ORD_TXI_DISCARDS, 0, "host frames discarded");
+  if (model.port_refusals > 0)
+    expect_counter(ORD_PORT_REFUSED_ADDR, model.port_refusals, "host frames refused for another port");
   expect_counter(ORD_REFUSED, host_frames_refused, "host frames refused");
-  expect_counter(RISK_GRANTED, host_frames_offered - host_frames_refused, "host frame reservations");
+  expect_counter(RISK_GRANTED, host_frames_offered - host_frames_refused - model.port_refusals,
+                 "host frame reservations");
   expect_counter(RISK_REFUSED, host_frames_refused, "host frame refusals");
   expect_counter(ORD_LOG_ORDERS, model.all_orders.size(), "orders logged");
   expect_counter(HOST_LOG_RECORDS, 2 * model.all_orders.size(), "log records");

@@ -1,4 +1,122 @@
-`ifndef DZH_BUILD_SMALL
+`ifdef DZH_BUILD_SMALL
+// the feed helpers of the large-build tests, which the abortable cases share
+logic [63:0] venue_seq[NUM_VENUES];
+
+function automatic bytes_t large_trade_message(logic [31:0] key, logic signed [31:0] price,
+                                               logic [31:0] qty);
+  bytes_t m;
+  repeat (16) m.push_back(8'h00);
+  put_be(m, 0, 2, 16);
+  m[2] = 8'd3;
+  put_be(m, 3, 4, key);
+  put_be(m, 7, 4, 64'(price));
+  put_be(m, 11, 4, qty);
+  return m;
+endfunction
+
+function automatic bytes_t large_filler_message(int length);
+  bytes_t m;
+  repeat (length) m.push_back(8'($urandom));
+  put_be(m, 0, 2, 64'(length));
+  m[2] = 8'd7;
+  return m;
+endfunction
+
+function automatic tb_frame large_feed_frame(int line, logic [63:0] seq, int count, bytes_t body);
+  tb_frame frame = new();
+  bytes_t f;
+  int ip_length = 20 + 8 + 12 + body.size();
+  repeat (42) f.push_back(8'h00);
+  put_be(f, 0, 6, 48'h01005e0a0101 + 48'(line));
+  put_be(f, 6, 6, 48'h02005e100001);
+  put_be(f, 12, 2, 16'h0800);
+  f[14] = 8'h45;
+  put_be(f, 16, 2, 64'(ip_length));
+  put_be(f, 18, 2, 64'($urandom_range(65535)));
+  f[22] = 8'd8;
+  f[23] = 8'd17;
+  put_be(f, 26, 4, 32'h0a010001 + 32'(line));
+  put_be(f, 30, 4, 32'hef0a0101 + 32'(line));
+  put_be(f, 24, 2, 64'(~ones_sum(f, 14, 20)));
+  put_be(f, 34, 2, 64'(40000 + line));
+  put_be(f, 36, 2, 64'(30001 + line));
+  put_be(f, 38, 2, 64'(ip_length - 20));
+  for (int i = 0; i < 8; i++) f.push_back(seq[8*(7-i)+:8]);
+  f.push_back(8'(count >> 8));
+  f.push_back(8'(count));
+  f.push_back(8'h00);
+  f.push_back(8'h00);
+  foreach (body[i]) f.push_back(body[i]);
+  while (f.size() < 60) f.push_back(8'h00);
+  frame.data = with_fcs(f);
+  return frame;
+endfunction
+
+function automatic tb_frame next_packet(int venue, int line, int count, bytes_t body);
+  tb_frame frame = large_feed_frame(line, venue_seq[venue], count, body);
+  venue_seq[venue] += 64'(count);
+  return frame;
+endfunction
+
+task automatic wait_frame_done(input tb_frame frame);
+  while (frame.byte_time.size() < frame.data.size()) @(posedge core_clk);
+  repeat (2) @(posedge core_clk);
+endtask
+
+task automatic wait_settled(input int cycles = 200);
+  int idle = 0;
+  int guard = 0;
+  while (idle < cycles && guard < 100000) begin
+    bit busy = 0;
+    @(posedge core_clk);
+    guard++;
+    for (int p = 0; p < NUM_PORTS; p++) if (rx_queue[p].size() > 0 || tx_frames[p].size() > 0) busy = 1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      foreach (model.orders[s][i])
+      if (model.committed[s] && !(model.orders[s][i].mode == MODE_ABORTABLE &&
+                                  !model.orders[s][i].trig_good))
+        busy = 1;
+      if (host_expect[s].size() > 0) busy = 1;
+    end
+    idle = busy ? 0 : idle + 1;
+  end
+  if (guard >= 100000) tb_error("traffic did not settle");
+endtask
+
+task automatic trade_rule(input int venue, input int index, input int session, input bit side,
+                          input int qty_cap);
+  rule_t rule = empty_rule();
+  rule.enable = 1;
+  rule.type_mask = 32'h1 << 3;
+  rule.session = session;
+  rule.side = side;
+  rule.price_src = 1;
+  rule.price_ofs = 0;
+  rule.qty_src = 2;
+  rule.qty = 24'(qty_cap);
+  prog_rule(venue, index, rule);
+endtask
+
+task automatic set_port_rate(input int port, input bit fast);
+  reg_write(port_addr(8'(port), PCS_RX_CTRL), {31'd0, fast});
+  rate_25g[port] = fast;
+endtask
+
+task automatic setup_large(input int instruments);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    load_types(v);
+    add_instruments(v, instruments);
+  end
+  for (int p = 0; p < NUM_FEED_PORTS; p++)
+    prog_filter(p, 0, p % 2 ? 32'hef0a0102 : 32'hef0a0101, p % 2 ? 16'd30002 : 16'd30001);
+  for (int v = 0; v < NUM_VENUES; v++) begin
+    feed_start(v, 64'd1);
+    venue_seq[v] = 64'd1;
+  end
+  scoreboard_on = 1;
+endtask
+`endif
+
 // the trade rules read key, price and qty, so the last byte read is qty's last
 localparam int TRADE_LAST = 14;
 localparam int BODY_START = 54;
@@ -117,29 +235,70 @@ function automatic int last_block(int length);
   return (((length > 60) ? length : 60) + 11) / 8;
 endfunction
 
+// every RX clock at the +ppm= offset, 0 when not given
+function automatic int abort_ppm();
+  int ppm = 0;
+  if ($value$plusargs("ppm=%d", ppm))
+    for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = real'(ppm);
+  return ppm;
+endfunction
+
+function automatic void order_ports(ref int ports[$]);
+  for (int o = 0; o < NUM_ORDER_PORTS; o++) ports.push_back(NUM_FEED_PORTS + o);
+endfunction
+
+function automatic tb_frame frame_started(int port, longint start_edge);
+  foreach (tx_all[port][i]) if (tx_all[port][i].start_edge == start_edge) return tx_all[port][i];
+  return null;
+endfunction
+
+// a new template length for a session, with the order bytes that risk holds for it
+task automatic abort_template(input int session, input int length);
+  template_t t = make_template(session, model.sessions[session]);
+  risk_session_t rs = model.risk_sess[session];
+  while (t.frame.size() < length) t.frame.push_back(8'(8'h61 + t.frame.size() % 26));
+  put_be(t.frame, 16, 2, 64'(length - 14));
+  prog_template(session, t);
+  commit_template(session);
+  rs.order_bytes = model.payload_length(t);
+  prog_risk_session(session, rs);
+endtask
+
+// Behind an immediate frame, whose trigger is still pending, the next frame of the port waits
+// for its end_commit, starts in the cycle after it and reaches the wire a few cycles later.
+localparam int SHARED_PORT_WAIT = 8;
+
 // Release delay against the order port formula. Session 0 is immediate on order port 0 and
-// session 1 abortable with an 84-byte template on order port 1. Each trigger frame carries a
-// trade for session 0 right before one for session 1, so the immediate order's start gives the
-// arrival cycle of the abortable one within the TX gearbox wait.
+// session 1 abortable with an 84-byte template on the last order port. Each trigger frame
+// carries a trade for session 0 right before one for session 1, so the immediate order's start
+// gives the arrival cycle of the abortable one within the TX gearbox wait. With one order port
+// the abortable order may also wait for the immediate frame and the end_commit behind it.
 task automatic test_abort_release();
   int sizes[2] = '{122, 1500};
   int cases = 0;
   int aborted = 0;
+  int pairings = (SERDES_W >= 80) ? 4 : 1;
+  int ppm;
   start_up();
+  ppm = abort_ppm();
   setup_large(8);
   abort_session(0, 0, MODE_IMMEDIATE, 78);
-  abort_session(1, 1, MODE_ABORTABLE, 84);
+  abort_session(1, NUM_ORDER_PORTS - 1, MODE_ABORTABLE, 84);
   trade_rule(0, 0, 0, SIDE_BUY, 100);
   trade_rule(0, 1, 1, SIDE_BUY, 100);
 
-  for (int pairing = 0; pairing < 4; pairing++) begin
+  for (int pairing = 0; pairing < pairings; pairing++) begin
     bit trig_fast = pairing[1];
     bit order_fast = pairing[0];
     int wait_low = 3;
     int wait_high = order_fast ? 3 : 5;
     longint offset_low = 1000, offset_high = -1000;
+    longint margin_low = 100000;
+    int order_port = NUM_FEED_PORTS + NUM_ORDER_PORTS - 1;
+    int ports[$];
     set_rates('{0}, trig_fast);
-    set_rates('{NUM_FEED_PORTS, NUM_FEED_PORTS + 1}, order_fast);
+    order_ports(ports);
+    set_rates(ports, order_fast);
     foreach (sizes[z])
     for (int position = 0; position < 3; position++)
     for (int bad = 0; bad < 2; bad++) begin
@@ -195,6 +354,22 @@ task automatic test_abort_release();
       // one cycle for the clock crossing each way, and up to two more of rx_bytes latency
       w_low = start_low + wait_low - 1;
       w_high = start_high + wait_high + 3;
+      if (NUM_ORDER_PORTS == 1) begin
+        longint behind = sent_edge[immediate.order_id] +
+            longint'($ceil(line_cycles(78, order_port))) + SHARED_PORT_WAIT;
+        if (behind > w_high) w_high = behind;
+      end
+      begin
+        tb_frame sent = frame_started(order_port, sent_edge[abortable.order_id]);
+        longint margin;
+        if (sent == null || sent.aborted) begin
+          tb_error($sformatf("pairing %0d size %0d position %0d: order %0d of a good trigger is not whole on the wire",
+                             pairing, sizes[z], position, abortable.order_id));
+        end else begin
+          margin = sent.end_edge - edge_after(frame.byte_time[frame.data.size()-1]);
+          if (margin < margin_low) margin_low = margin;
+        end
+      end
       middle = (start_low + start_high) / 2 + (wait_low + wait_high) / 2;
       cases++;
       if (sent_edge[abortable.order_id] - middle < offset_low)
@@ -212,53 +387,80 @@ task automatic test_abort_release();
                  pairing, trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", sizes[z],
                  position, abortable.order_id, sent_edge[abortable.order_id], w_low, w_high));
     end
-    $display("RELEASE trigger %0s order %0s: start minus formula midpoint %0d to %0d cycles",
-             trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", offset_low, offset_high);
+    $display("RELEASE trigger %0s order %0s at %0d ppm: start minus formula midpoint %0d to %0d cycles",
+             trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", ppm, offset_low, offset_high);
+    $display("MARGIN trigger %0s order %0s at %0d ppm: last FCS block on the wire at least %0d cycles after the trigger's last byte",
+             trig_fast ? "25G" : "10G", order_fast ? "25G" : "10G", ppm, margin_low);
   end
-  if (cases != 24) tb_error($sformatf("%0d release cases measured, expected 24", cases));
+  if (cases != 6 * pairings)
+    tb_error($sformatf("%0d release cases measured, expected %0d", cases, 6 * pairings));
   $display("%0d good cases measured, %0d abortable orders of failed triggers aborted on the wire",
            cases, aborted);
 endtask
 
 // A failed trigger's abortable order is aborted at its last FCS block while a second order of
 // the same session waits behind it. Template lengths 84 to 87 and 80 to 83 put the last FCS
-// byte in a data block (T0 follows) and in terminate blocks T1 to T7.
+// byte in a data block (T0 follows) and in terminate blocks T1 to T7. The small build has two
+// sessions, so each case commits the length it needs to one of them, and the second trigger
+// comes on line B above the expected number, so it is decided once the first packet has ended.
 task automatic test_abort_gearbox();
   int lengths[8] = '{84, 85, 86, 87, 80, 81, 82, 83};
   int done = 0;
+  int rates = (SERDES_W >= 80) ? 2 : 1;
+  int ppm;
   start_up();
+  ppm = abort_ppm();
   setup_large(8);
-  for (int k = 0; k < 8; k++) abort_session(k, k % 2, MODE_ABORTABLE, lengths[k]);
+  for (int k = 0; k < NUM_SESSIONS && k < 8; k++)
+    abort_session(k, k % NUM_ORDER_PORTS, MODE_ABORTABLE, lengths[k]);
   for (int v = 0; v < NUM_VENUES; v++)
-  for (int k = 0; k < 8; k++) trade_rule(v, k, k, SIDE_BUY, 100);
+  for (int k = 0; k < 8; k++) trade_rule(v, k, k % NUM_SESSIONS, SIDE_BUY, 100);
 
-  for (int fast = 0; fast < 2; fast++) begin
-    set_rates('{0, 2, NUM_FEED_PORTS, NUM_FEED_PORTS + 1}, fast);
+  for (int fast = 0; fast < rates; fast++) begin
+    int ports[$];
+    order_ports(ports);
+    for (int v = 0; v < NUM_VENUES; v++) ports.push_back(2 * v);
+    set_rates(ports, fast);
     for (int k = 0; k < 8; k++) begin
-      int port = NUM_FEED_PORTS + k % 2;
+      int session = k % NUM_SESSIONS;
+      int port = NUM_FEED_PORTS + session % NUM_ORDER_PORTS;
       int first_new = tx_all[port].size();
       longint lost_before = tx_c49_lost[port];
       int n = last_block(lengths[k]);
-      tb_frame failed = bad_fcs(trade_packet(0, 1500, '{0}, '{instr_keys[k]}));
-      tb_frame behind = trade_packet(1, 74, '{0}, '{instr_keys[k]});
+      tb_frame failed, behind;
       ref_order first, second;
       tb_frame cut, whole;
+      if (NUM_SESSIONS < 8) abort_template(session, lengths[k]);
+      failed = bad_fcs(trade_packet(0, 1500, '{0}, '{instr_keys[k]}));
 
-      // the model takes both frames in decision order
-      failed.lost = 1;
-      behind.lost = 1;
-      behind.send_time = $realtime + 300ns;
-      send_frame(0, failed);
-      send_frame(2, behind);
-      wait_frame_done(behind);
-      wait_frame_done(failed);
-      model.rx_frame(failed);
-      model.rx_frame(behind);
+      if (NUM_VENUES > 1) begin
+        // the model takes both frames in decision order
+        behind = trade_packet(1, 74, '{0}, '{instr_keys[k]});
+        failed.lost = 1;
+        behind.lost = 1;
+        behind.send_time = $realtime + 300ns;
+        send_frame(0, failed);
+        send_frame(2, behind);
+        wait_frame_done(behind);
+        wait_frame_done(failed);
+        model.rx_frame(failed);
+        model.rx_frame(behind);
+      end else begin
+        int count;
+        bytes_t body = trade_body(74 - BODY_START - 4, '{0}, '{instr_keys[k]}, count);
+        behind = large_feed_frame(1, venue_seq[0], count, body);
+        venue_seq[0] += 64'(count);
+        behind.send_time = $realtime + 300ns;
+        send_frame(0, failed);
+        send_frame(1, behind);
+        wait_frame_done(behind);
+        wait_frame_done(failed);
+      end
+      wait_settled(200);
       first = model.all_orders[model.all_orders.size()-2];
       second = model.all_orders[model.all_orders.size()-1];
-      wait_settled(200);
 
-      if (first.session != k || second.session != k) begin
+      if (first.session != session || second.session != session) begin
         tb_error($sformatf("length %0d: the model predicts orders of sessions %0d and %0d",
                            lengths[k], first.session, second.session));
         continue;
@@ -288,8 +490,8 @@ task automatic test_abort_gearbox();
           get_be(cut.data, 38, 4) != get_be(whole.data, 38, 4))
         tb_error($sformatf("length %0d: the frame behind starts at sequence %0d, the aborted one had %0d",
                            lengths[k], get_be(whole.data, 38, 4), get_be(cut.data, 38, 4)));
-      $display("ABORT %0s length %0d: error block at block %0d, %0d cycles after the trigger's last byte, closed by %0s, %0d idle blocks before the next start",
-               fast ? "25G" : "10G", lengths[k], cut.error_block,
+      $display("ABORT %0s length %0d at %0d ppm: error block at block %0d, %0d cycles after the trigger's last byte, closed by %0s, %0d idle blocks before the next start",
+               fast ? "25G" : "10G", lengths[k], ppm, cut.error_block,
                cut.end_edge - edge_after(failed.byte_time[failed.data.size()-1]),
                (cut.term_bytes == 0) ? "a T0 block" : "an idle block", whole.idles_before);
       if (tx_c49_lost[port] != lost_before)
@@ -298,9 +500,68 @@ task automatic test_abort_gearbox();
       done++;
     end
   end
-  if (done != 16) tb_error($sformatf("%0d of 16 abort cases ran", done));
+  if (done != 8 * rates) tb_error($sformatf("%0d of %0d abort cases ran", done, 8 * rates));
 endtask
 
+// An abortable order of session 0 waits for its release while immediate orders of session 1
+// leave the same order port. Their latency is held to the target.
+task automatic test_abort_mixed();
+  int offsets[6] = '{0, 200, 400, 600, 800, 1000};
+  int rates = (SERDES_W >= 80) ? 2 : 1;
+  int ppm;
+  start_up();
+  ppm = abort_ppm();
+  setup_large(8);
+  abort_session(0, 0, MODE_ABORTABLE, 78);
+  abort_session(1, 0, MODE_IMMEDIATE, 78);
+  trade_rule(0, 0, 0, SIDE_BUY, 100);
+  trade_rule(0, 1, 1, SIDE_BUY, 100);
+  for (int fast = 0; fast < rates; fast++) begin
+    longint low = 1000, high = -1000;
+    int samples = 0;
+    int target = fast ? 24 : 28;
+    set_rates('{0, NUM_FEED_PORTS}, fast);
+    for (int f = 0; f < 8; f++) begin
+      int first_count = model.all_orders.size();
+      tb_frame frame = trade_packet(0, 1500, '{offsets[0], offsets[1], offsets[2], offsets[3],
+                                               offsets[4], offsets[5]},
+                                    '{instr_keys[0], instr_keys[1], instr_keys[1], instr_keys[1],
+                                      instr_keys[1], instr_keys[1]});
+      send_frame(0, frame);
+      wait_frame_done(frame);
+      wait_settled(200);
+      if (model.all_orders.size() != first_count + 6) begin
+        tb_error($sformatf("frame %0d: the model predicts %0d orders, the case needs 6", f,
+                           model.all_orders.size() - first_count));
+        continue;
+      end
+      for (int i = 1; i < 6; i++) begin
+        ref_order order = model.all_orders[first_count+i];
+        longint delay;
+        if (order.session != 1 || !sent_edge.exists(order.order_id)) begin
+          tb_error($sformatf("frame %0d: immediate order %0d not sent", f, order.order_id));
+          continue;
+        end
+        delay = sent_edge[order.order_id] - mark_edge_of(frame, offsets[i]);
+        if (delay < low) low = delay;
+        if (delay > high) high = delay;
+        samples++;
+      end
+      if (sent_edge.exists(model.all_orders[first_count].order_id) &&
+          sent_edge[model.all_orders[first_count].order_id] <
+          sent_edge[model.all_orders[first_count+5].order_id])
+        tb_error($sformatf("frame %0d: the abortable order left before the immediate ones", f));
+    end
+    $display("LATENCY %0s beside a waiting abortable order at %0d ppm: min=%0d max=%0d spread=%0d cycles over %0d orders",
+             fast ? "25G" : "10G", ppm, low, high, high - low, samples);
+    if (samples != 40) tb_error($sformatf("%0d latency samples, expected 40", samples));
+    if (high > target)
+      tb_error($sformatf("immediate latency %0d cycles above the target of %0d", high, target));
+    if (high - low > 3) tb_error($sformatf("immediate latency spread %0d cycles above 3", high - low));
+  end
+endtask
+
+`ifndef DZH_BUILD_SMALL
 // a TBL_RISK_SESSION write with another mode, staged ahead so that only the command is late
 task automatic stage_mode(input int session, input bit mode);
   risk_session_t rs = model.risk_sess[session];
@@ -366,61 +627,6 @@ task automatic test_abort_mode_switch();
     end
   end
   if (rounds != 4) tb_error($sformatf("%0d of 4 mode switch rounds ran", rounds));
-endtask
-
-// An abortable order of session 0 waits for its release while immediate orders of session 1
-// leave the same order port. Their latency is held to the target.
-task automatic test_abort_mixed();
-  int offsets[6] = '{0, 200, 400, 600, 800, 1000};
-  start_up();
-  setup_large(8);
-  abort_session(0, 0, MODE_ABORTABLE, 78);
-  abort_session(1, 0, MODE_IMMEDIATE, 78);
-  trade_rule(0, 0, 0, SIDE_BUY, 100);
-  trade_rule(0, 1, 1, SIDE_BUY, 100);
-  for (int fast = 0; fast < 2; fast++) begin
-    longint low = 1000, high = -1000;
-    int samples = 0;
-    int target = fast ? 24 : 28;
-    set_rates('{0, NUM_FEED_PORTS}, fast);
-    for (int f = 0; f < 8; f++) begin
-      int first_count = model.all_orders.size();
-      tb_frame frame = trade_packet(0, 1500, '{offsets[0], offsets[1], offsets[2], offsets[3],
-                                               offsets[4], offsets[5]},
-                                    '{instr_keys[0], instr_keys[1], instr_keys[1], instr_keys[1],
-                                      instr_keys[1], instr_keys[1]});
-      send_frame(0, frame);
-      wait_frame_done(frame);
-      wait_settled(200);
-      if (model.all_orders.size() != first_count + 6) begin
-        tb_error($sformatf("frame %0d: the model predicts %0d orders, the case needs 6", f,
-                           model.all_orders.size() - first_count));
-        continue;
-      end
-      for (int i = 1; i < 6; i++) begin
-        ref_order order = model.all_orders[first_count+i];
-        longint delay;
-        if (order.session != 1 || !sent_edge.exists(order.order_id)) begin
-          tb_error($sformatf("frame %0d: immediate order %0d not sent", f, order.order_id));
-          continue;
-        end
-        delay = sent_edge[order.order_id] - mark_edge_of(frame, offsets[i]);
-        if (delay < low) low = delay;
-        if (delay > high) high = delay;
-        samples++;
-      end
-      if (sent_edge.exists(model.all_orders[first_count].order_id) &&
-          sent_edge[model.all_orders[first_count].order_id] <
-          sent_edge[model.all_orders[first_count+5].order_id])
-        tb_error($sformatf("frame %0d: the abortable order left before the immediate ones", f));
-    end
-    $display("LATENCY %0s beside a waiting abortable order: min=%0d max=%0d spread=%0d cycles over %0d orders",
-             fast ? "25G" : "10G", low, high, high - low, samples);
-    if (samples != 40) tb_error($sformatf("%0d latency samples, expected 40", samples));
-    if (high > target)
-      tb_error($sformatf("immediate latency %0d cycles above the target of %0d", high, target));
-    if (high - low > 3) tb_error($sformatf("immediate latency spread %0d cycles above 3", high - low));
-  end
 endtask
 
 // A trigger frame cut by a lock loss or by rx_rst after its order is under way. The immediate
@@ -596,9 +802,15 @@ task automatic test_abort_monitor();
                        tx_c49_lost[0] - lost_before));
 endtask
 
+`endif
+
 // one process per test keeps each generated coroutine small
-string abort_names[] = '{"abort_release", "abort_gearbox", "abort_mode_switch", "abort_mixed",
+`ifdef DZH_BUILD_SMALL
+string abort_names[] = '{"abort_release", "abort_gearbox", "abort_mixed"};
+`else
+string abort_names[] = '{"abort_release", "abort_gearbox", "abort_mixed", "abort_mode_switch",
                          "abort_cut", "abort_monitor"};
+`endif
 int abort_selected = -1;
 bit abort_done;
 
@@ -626,13 +838,14 @@ end
 
 initial begin
   wait (abort_selected == 2);
-  test_abort_mode_switch();
+  test_abort_mixed();
   abort_done = 1;
 end
+`ifndef DZH_BUILD_SMALL
 
 initial begin
   wait (abort_selected == 3);
-  test_abort_mixed();
+  test_abort_mode_switch();
   abort_done = 1;
 end
 
@@ -647,14 +860,4 @@ initial begin
   test_abort_monitor();
   abort_done = 1;
 end
-
-`else
-
-function automatic bit is_abort_test(string name);
-  return 0;
-endfunction
-
-task automatic run_abort_test(input string name);
-endtask
-
 `endif

@@ -521,6 +521,7 @@ task automatic test_25g_host_frames();
   int triggers;
   int frame_bytes = 256;
   start_up();
+  check_wire_ipid = 1;
   read_pairs("f25o25,f25o10");
   if (!$value$plusargs("triggers=%d", triggers)) triggers = 300;
   set_pair_rates(pair_feed[0], pair_order[0]);
@@ -556,10 +557,10 @@ task automatic test_25g_host_frames();
     foreach (latency[i]) if (latency[i] > idle_high) idle_high = latency[i];
     pair_latency(latency_limit(), -1, triggers / 2);
 
-    // A host frame may add its wire time, from its start block through the idle block of the
-    // gap, and the cycle after its end_commit.
-    frame_cycles = real'(((8 + frame_bytes + 4 + 12) / 8) * 66) / real'(word_bits(NUM_FEED_PORTS));
-    bound = longint'($floor(frame_cycles + 1.0));
+    // A host frame can never be aborted, so it may add only its time on the line, counted in
+    // whole cycles because start blocks are seen on word edges.
+    frame_cycles = line_cycles(frame_bytes, NUM_FEED_PORTS);
+    bound = longint'($ceil(frame_cycles));
 
     latency.delete();
     hosts = host_sent;
@@ -650,3 +651,5 @@ task automatic run_25g_test(input string name);
 endtask
 
 `endif
+
+`include "dzh_top_tests_order.svh"

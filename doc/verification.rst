@@ -145,24 +145,38 @@ Murphi models
        is folded into the hold rule), different packet boundaries on the two lines, the hold
        timer's duration, and more than one venue.
    * - ``model/order_port.m``
-     - One order port with two sessions, each with up to three orders in immediate or abortable
-       mode, one session host frame each and one raw frame, a peer window of three units and
-       acknowledgements at any time. An order can be aborted at its last block. Checked: the
-       exchange sees each session's sequence numbers with no hole or overlap, orders of a
-       session arrive in trigger order, no byte goes beyond the peer window, a returned range was
-       never allocated again before the abort, and nothing deadlocks. About 39 million states
-       in about a minute on 8 cores.
-     - Byte lengths (sequence numbers count frames in units), a session queue of two rather than
-       four entries, retransmission contents, mode changes after acceptance (the mode is latched),
-       window scaling, and more than one port.
+     - One order port with two sessions, each with two orders in immediate or abortable mode
+       and one session host frame, a peer window of three units and acknowledgements at any
+       time. Every order is stamped good, bad or pending when it is queued, and a pending order
+       can turn good or bad at any time, in its queue or on the wire. A frame allocates as soon
+       as the frame before it can no longer be aborted (a host frame, or an order stamped good
+       before it started), while that frame's last block still waits, and otherwise only after
+       that block has committed. At its last block an abortable order not stamped good is
+       aborted, and so is an immediate order stamped bad. An abortable order stamped bad before
+       its release is dropped from its queue. A session host frame whose descriptor names the
+       other order port is refused. Checked: no frame has been allocated behind a frame that
+       is aborted, an abort returns the range last allocated to its session, the exchange sees
+       each session's sequence numbers with no hole or overlap, orders of a session arrive in
+       trigger order, no abortable order leaves whole without a good verdict, no byte goes
+       beyond the peer window, and nothing deadlocks. 1,554,136 states in 52 s.
+     - Byte lengths (sequence numbers count frames in units), two orders per session and a
+       queue of two rather than four entries, at most two frames started and not committed,
+       raw host frames, the second order port (a misdirected session host frame is refused at
+       its reservation, so its allocation there is not modelled), the IPv4 ID, which follows
+       the same allocation and return as the sequence number, the timing of the release and of
+       verdicts (any order of events is allowed), the verdict history (every verdict reaches
+       every order of its trigger frame), retransmission contents, mode changes after
+       acceptance, and window scaling.
 
 Decisions the models forced are written into the interface specification: a packet that ends
 before its header is dropped, the other line's head counts as having passed a waiting packet only
 once its own FCS verdict is good and its first number is at or above the waiting one, the lower
 first number wins when both lines wait, a gap declared because a line was down is final, and a
 session host frame that does not fit the window is refused and its buffer freed. A deliberately
-broken copy of each model (acceptance of a waiting packet before its verdict, and allocation before
-the previous frame's commit) was run once and each failed with the expected counterexample.
+broken copy of each model was run once and each failed with the expected counterexample: the A/B
+model accepting a waiting packet before its verdict, and the order port model letting the next
+frame allocate behind an order whose verdict is merely not yet bad, where a pending verdict turns
+bad after the next frame has started.
 
 Planted test bugs
 -----------------

@@ -478,7 +478,9 @@ task automatic test_large_random();
       u_log.stall_percent = 100;
       log_stalled = 1;
     end
-    if (log_stalled && slot == stall_slot + 50) begin
+    // keep the stall until the log has refused a few decisions, because how soon the 16
+    // reservations run out depends on how many sessions still pass the other checks
+    if (log_stalled && (model.reject_count[REJ_LOG] >= 4 || slot == stall_slot + 150)) begin
       u_log.stall_percent = 30;
       log_stalled = 0;
       repeat (400) @(posedge core_clk);

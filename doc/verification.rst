@@ -158,7 +158,7 @@ Murphi models
        is aborted, an abort returns the range last allocated to its session, the exchange sees
        each session's sequence numbers with no hole or overlap, orders of a session arrive in
        trigger order, no abortable order leaves whole without a good verdict, no byte goes
-       beyond the peer window, and nothing deadlocks. 1,554,136 states in 52 s.
+       beyond the peer window, and nothing deadlocks. 1,554,136 states in 59 s.
      - Byte lengths (sequence numbers count frames in units), two orders per session and a
        queue of two rather than four entries, at most two frames started and not committed,
        raw host frames, the second order port (a misdirected session host frame is refused at

@@ -9,7 +9,7 @@ CC_MODEL    ?= cc
 TESTS       ?=
 JOBS        ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long coverage elab model mutants clean
 
 all: lint test elab
 
@@ -35,12 +35,16 @@ lint-slang:
 	done
 
 test:
-	$(PYTHON) scripts/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
+	$(PYTHON) scripts/run_tests.py --coverage --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
 
 # tests too long for CI
 test-long:
 	$(PYTHON) scripts/run_tests.py --out $(BUILD_DIR)/long --timeout 7200 --jobs $(JOBS) \
 	  --list $(wildcard dv/lists/long/*.tests) $(if $(TESTS),--only $(TESTS))
+
+# make test leaves one coverage data file per test, and this target only merges and reports them
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 # The RAM wrappers map large arrays to the fakeram macros under SYNTHESIS, which read_slang
 # defines, so the macros are declared as black boxes.

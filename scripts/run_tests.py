@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import pathlib
 import re
@@ -26,6 +27,30 @@ VERILATOR_FLAGS = [
     "-O2",
     "-CFLAGS", "-O1",
 ]
+COVERAGE_FLAGS = [
+    "--coverage-line",
+    "--coverage-user",
+    "dv/coverage/dzh_cov.vlt",
+    "dv/coverage/dzh_cov_exit.cpp",
+    "-CFLAGS", "-DVL_USER_STOP",
+]
+# inputs of every build and run, for the staleness check of make coverage
+SOURCE_DIRS = ["rtl", "dv", "scripts/run_tests.py"]
+SOURCE_SKIP = ["dv/lists", "dv/mutants.tsv", "dv/eqy", "dv/coverage/exclusions.tsv"]
+
+
+def source_digest():
+    digest = hashlib.sha1()
+    files = []
+    for entry in SOURCE_DIRS:
+        path = ROOT / entry
+        files.extend(sorted(p for p in path.rglob("*") if p.is_file()) if path.is_dir() else [path])
+    for path in files:
+        relative = path.relative_to(ROOT).as_posix()
+        if any(relative == skip or relative.startswith(skip + "/") for skip in SOURCE_SKIP):
+            continue
+        digest.update(relative.encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
 
 
 class Test:
@@ -37,9 +62,13 @@ class Test:
         self.plusargs = plusargs
         self.source = source
 
-    def key(self):
+    def key(self, coverage=False):
         text = f"{self.build}|{self.top}|{self.flist}"
-        return f"{self.top}_{self.build}_{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+        suffix = "_cov" if coverage else ""
+        return f"{self.top}_{self.build}_{hashlib.sha1(text.encode()).hexdigest()[:8]}{suffix}"
+
+    def line(self):
+        return " ".join([self.name, self.build, self.top, self.flist, *self.plusargs])
 
 
 def read_lists(paths):
@@ -82,11 +111,11 @@ def longest_function(path):
     return longest
 
 
-def build(key, test, out_dir, jobs):
+def build(key, test, out_dir, jobs, coverage):
     obj = out_dir / key
     obj.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(obj), "--top-module", test.top, "-o", "sim", "-f",
-           test.flist]
+    cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []), "--Mdir", str(obj),
+           "--top-module", test.top, "-o", "sim", "-f", test.flist]
     if test.build == "small":
         cmd.insert(1, "+define+DZH_BUILD_SMALL")
     log = obj / "build.log"
@@ -107,13 +136,18 @@ def build(key, test, out_dir, jobs):
     return key, result.returncode == 0 and (obj / "sim").exists(), time.time() - start, log
 
 
-def run(test, out_dir, seed, timeout):
-    obj = out_dir / test.key()
+def run(test, out_dir, seed, timeout, coverage):
+    obj = out_dir / test.key(coverage)
     run_dir = out_dir / "run" / test.name
     run_dir.mkdir(parents=True, exist_ok=True)
+    data = run_dir / "coverage.dat"
+    data.unlink(missing_ok=True)
+    (run_dir / "result.json").unlink(missing_ok=True)
     plusargs = [a.replace("$ROOT", str(ROOT)) for a in test.plusargs]
     cmd = [str(obj / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+root={ROOT}",
            f"+out={run_dir}", *plusargs]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{data}")
     log = run_dir / "sim.log"
     start = time.time()
     try:
@@ -136,6 +170,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and covergroup coverage and keep each test's data")
     args = parser.parse_args()
 
     lists = [pathlib.Path(p) for p in args.list] if args.list else sorted((ROOT / "dv/lists").glob("*.tests"))
@@ -153,15 +189,17 @@ def main():
         raise SystemExit("duplicate test names")
 
     out_dir = (ROOT / args.out).resolve()
+    digest = source_digest()
+    started = time.time()
     builds = {}
     # the top-level testbenches take longest to build, so they start first
     for test in sorted(tests, key=lambda t: t.top != "dzh_top_tb"):
-        builds.setdefault(test.key(), test)
+        builds.setdefault(test.key(args.coverage), test)
     parallel = max(1, min(len(builds), args.jobs // 2))
     per_build = max(1, args.jobs // parallel)
     built = {}
     with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        futures = [pool.submit(build, key, test, out_dir, per_build) for key, test in builds.items()]
+        futures = [pool.submit(build, key, test, out_dir, per_build, args.coverage) for key, test in builds.items()]
         for future in concurrent.futures.as_completed(futures):
             key, ok, seconds, log = future.result()
             built[key] = ok
@@ -169,14 +207,24 @@ def main():
                   flush=True)
 
     results = []
-    runnable = [t for t in tests if built[t.key()]]
+    runnable = [t for t in tests if built[t.key(args.coverage)]]
+    build_seconds = time.time() - started
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, t, out_dir, args.seed, args.timeout) for t in runnable]
+        futures = [pool.submit(run, t, out_dir, args.seed, args.timeout, args.coverage) for t in runnable]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
     for test in tests:
-        if not built[test.key()]:
+        if not built[test.key(args.coverage)]:
             results.append((test, False, "build", 0.0, None, []))
+
+    # make coverage takes a test's data only with a result that matches the current sources
+    for test, ok, code, seconds, log, latency in results:
+        run_dir = out_dir / "run" / test.name
+        run_dir.mkdir(parents=True, exist_ok=True)
+        result = {"test": test.line(), "build": test.key(args.coverage), "coverage": args.coverage,
+                  "sources": digest, "seed": args.seed, "passed": ok, "known": test.name in known,
+                  "code": str(code), "seconds": round(seconds, 1), "finished": time.time()}
+        (run_dir / "result.json").write_text(json.dumps(result, indent=1) + "\n")
 
     passed = failed = known_failed = fixed = 0
     for test, ok, code, seconds, log, latency in sorted(results, key=lambda r: r[0].name):
@@ -196,6 +244,8 @@ def main():
             failed += 1
             print(f"FAIL  {test.name} ({code}) see {log}")
     print(f"known issues failing: {known_failed}")
+    run_seconds = sum(r[3] for r in results)
+    print(f"build {build_seconds:.0f} s wall, runs {run_seconds:.0f} s summed over tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

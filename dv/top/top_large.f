@@ -10,3 +10,4 @@ dv/top/dzh_axis_source.sv
 dv/top/dzh_tcp_peer.sv
 +incdir+dv/top
 dv/top/dzh_top_tb.sv
+dv/top/dzh_top_cov.sv

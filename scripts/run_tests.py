@@ -221,6 +221,8 @@ def main():
     for test, ok, code, seconds, log, latency in results:
         run_dir = out_dir / "run" / test.name
         run_dir.mkdir(parents=True, exist_ok=True)
+        if code == "build":
+            (run_dir / "coverage.dat").unlink(missing_ok=True)
         result = {"test": test.line(), "build": test.key(args.coverage), "coverage": args.coverage,
                   "sources": digest, "seed": args.seed, "passed": ok, "known": test.name in known,
                   "code": str(code), "seconds": round(seconds, 1), "finished": time.time()}

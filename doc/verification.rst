@@ -288,3 +288,115 @@ strategy. To repeat one, make the mutated copy with
      - Waived. ``state_host_read_q`` is high without ``state_host_done`` only in the cycle after a
        reset cycle, when ``init_done`` is low and no answer is given. The fault then changes
        ``rdata`` without ``ack``, which the host engine ignores.
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator's line coverage and user coverage
+(``--coverage-line --coverage-user``). The configuration file ``dv/coverage/dzh_cov.vlt`` turns
+coverage off for every file under ``dv``, so only the RTL is instrumented, while the covergroups
+of the top-level testbench are kept. Each test writes ``coverage.dat`` and ``result.json`` to
+``build/tests/run/<test>``. The result holds the test line, the outcome and a digest of every
+file under ``rtl`` and ``dv`` (the test lists and the exclusion list left out). A test that
+stops on ``$fatal`` or ``$stop`` still writes its data, because ``dv/coverage/dzh_cov_exit.cpp``
+replaces Verilator's ``vl_stop`` with one that writes the data first.
+
+``make coverage`` runs ``scripts/coverage.py``, which builds nothing. It merges the data of every
+test in ``dv/lists/*.tests`` with ``verilator_coverage``, prints the report and writes it to
+``build/coverage/report.md``. The data of a failing test that is listed as a known issue is
+merged, and the report names it. The target fails when any of the following holds:
+
+* a test has no data, or its data was written by another test line, by a build without
+  coverage, or before the last change to the sources,
+* a test failed and is not a known issue,
+* a line of the merged data cannot be parsed, or a coverage point is of an unknown kind,
+* line or branch coverage of the RTL is below 90 %,
+* a covergroup bin is neither hit nor excluded.
+
+Measures
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Measure
+     - Definition
+   * - Line
+     - A source line under ``rtl`` that belongs to a statement block of a line coverage point.
+       It is hit when any instance of its module executed it in any test on either build.
+   * - Branch
+     - Each arm of an ``if`` (an absent ``else`` included), of a conditional operator and each
+       case item, counted once per source position and hit when any instance took it.
+   * - Bin
+     - A bin or cross bin of a covergroup in ``dv/top/dzh_top_cov.sv``, read from the merged
+       data because ``get_coverage()`` returns zero in Verilator 5.052.
+
+Code that neither build elaborates has no coverage points, and a generate branch that one build
+elaborates is counted once, from that build. Toggle coverage is not measured.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with four tab-separated fields: kind,
+target, pattern and reason. For code the target is a file pattern under ``rtl`` and the pattern is
+a regular expression matched against the source line of each coverage point, or ``*`` for the
+whole file. For a bin the target is the bin's name, as ``reject_cg.reason_cp.no_state``. The
+report lists every rule with the number of points it removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Allowed for
+   * - ``assertion``
+     - Code that only feeds an assertion.
+   * - ``checker``
+     - Checker modules (``*_chk.sv``) and bind files.
+   * - ``generate``
+     - A generate branch that no build uses.
+   * - ``unreachable``
+     - A defensive default that cannot be reached. The reason must say why.
+   * - ``bin``
+     - A covergroup bin that cannot be reached from the ports. The reason must say why.
+
+Code is never excluded only because no test reaches it.
+
+Top-level cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dzh_top_cov`` is bound into ``dzh_top_tb`` and samples the cover points of the top-level test
+plan. It reads the host streams at the ports, the RX BFMs, and design signals by hierarchical
+reference where nothing at the ports shows the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Covergroup
+     - Bins
+     - Sampled from
+   * - ``reject_cg``
+     - Every reject reason from ``REJ_QTY`` to ``REJ_NO_STATE``.
+     - The first beat of every record on the reject stream.
+   * - ``ab_cg``
+     - Duplicate, head covering the expected number, wait above it, packet ended before its
+       header, waiting packet dropped on a bad FCS, packet dropped on admission, release because
+       the other line passed, because it was down and empty, by the hold and by a full line, both
+       lines waiting, gap event and tainted event.
+     - The line heads at ``u_arb`` and the admission drop of each line of every venue, and the
+       event stream for gaps and tainted ranges.
+   * - ``abort_cg``
+     - Position of the last FCS byte in its block (T0 to T7) crossed with the order port rate.
+     - Every aborted frame end of an order port, with the position taken from the frame length
+       as (max(L, 60) + 4) mod 8.
+   * - ``rate_cg``
+     - The trigger port rate crossed with the order port rate.
+     - Every order start on an order port.
+   * - ``full_cg``
+     - A full session queue and a full order log.
+     - The queue and log room of ``dzh_risk``.
+   * - ``reset_cg``
+     - ``core_rst``, ``rx_rst`` of a feed port and ``rx_rst`` of an order port.
+     - The rising edge of each reset while some RX BFM is inside a frame.

@@ -9,7 +9,7 @@ CC_MODEL    ?= cc
 TESTS       ?=
 JOBS        ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long elab model mutants clean
+.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long elab formal model mutants clean
 
 all: lint test elab
 
@@ -53,6 +53,10 @@ elab:
 	    { grep -E "ERROR|Warning" $(BUILD_DIR)/elab/$$b.log | head -40; exit 1; }; \
 	  if grep -q "Warning" $(BUILD_DIR)/elab/$$b.log; then grep "Warning" $(BUILD_DIR)/elab/$$b.log | head -40; exit 1; fi; \
 	done
+
+# proofs run two at a time unless JOBS is given
+formal:
+	$(PYTHON) formal/run_formal.py --jobs $(if $(filter command line environment,$(origin JOBS)),$(JOBS),2)
 
 model:
 	@mkdir -p $(BUILD_DIR)/model

@@ -13,9 +13,13 @@ export SDC_FILE        = $(DZH_ROOT)/syn/constraints.sdc
 ifeq ($(DZH_UNIT),)
 export DESIGN_NAME     = dzh_t2t
 export DESIGN_NICKNAME = dzh_t2t_$(DZH_BUILD)
-else
+else ifeq ($(DZH_BUILD),large)
 export DESIGN_NAME         = dzh_t2t_$(DZH_UNIT)
 export SYNTH_NETLIST_FILES = $(DZH_ROOT)/build/syn/$(DESIGN_NAME)/netlist.v
+else
+export DESIGN_NAME         = dzh_t2t_$(DZH_UNIT)
+export DESIGN_NICKNAME     = dzh_t2t_$(DZH_BUILD)_$(DZH_UNIT)
+export SYNTH_NETLIST_FILES = $(DZH_ROOT)/build/syn-$(DZH_BUILD)/$(DESIGN_NAME)/netlist.v
 endif
 
 # synthesis
@@ -40,3 +44,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# sign-off figures per corner, read by scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(DZH_ROOT)/syn/pnr_final.tcl

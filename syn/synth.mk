@@ -1,9 +1,11 @@
 SYNTH_UNITS := pcs_rx mac_rx parse feed book trig risk ord pcs_tx host ts
-PNR_BUILD   ?= small
+PNR_BUILD   ?= large
 PNR_UNIT    ?=
 PNR_TARGET  ?= finish
+NUM_CORES   ?= 4
+GATE_JOBS   ?= 2
 
-.PHONY: synth pnr $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth pnr pnr-report gate $(addprefix synth-,$(SYNTH_UNITS))
 
 synth:
 	TMPDIR=/tmp $(PYTHON) syn/synth.py --jobs 3
@@ -13,4 +15,12 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 
 pnr:
 	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr DZH_BUILD=$(PNR_BUILD) DZH_UNIT=$(PNR_UNIT) $(PNR_TARGET)
+	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr DZH_BUILD=$(PNR_BUILD) DZH_UNIT=$(PNR_UNIT) \
+	  NUM_CORES=$(NUM_CORES) $(PNR_TARGET)
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py
+
+# gate-level simulation of the small build, outside CI
+gate:
+	TMPDIR=/tmp $(PYTHON) dv/gate/gate.py --jobs $(GATE_JOBS)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize the large build with Yosys and time it with OpenSTA at the slow corner."""
+"""Synthesize a build with Yosys and time it with OpenSTA at the slow corner."""
 import argparse
 import concurrent.futures
 import gzip
@@ -47,7 +47,7 @@ class Job:
         return float(self.paths["worst"]["slack"])
 
 
-def library_env(build_dir):
+def library_env(build_dir, build):
     lib_dir = pathlib.Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
     local = build_dir / "lib"
     local.mkdir(parents=True, exist_ok=True)
@@ -68,7 +68,7 @@ def library_env(build_dir):
         "SYN_DFF_LIB": cell_libs[-1],
         "SYN_PERIOD_PS": str(PERIOD_PS),
         "SYN_SDC": str(SYN / "constraints.sdc"),
-        "SYN_FILE_LIST": str(ROOT / "rtl" / "dzh_t2t_large.f"),
+        "SYN_FILE_LIST": str(ROOT / "rtl" / f"dzh_t2t_{build}.f"),
         "TMPDIR": "/tmp",
     }
 
@@ -168,9 +168,9 @@ def row(label, job):
             f"`{worst['start']}` | `{worst['end']}` |")
 
 
-def write_report(path, units, instances, top):
+def write_report(path, build, units, instances, top):
     lines = [
-        "# Synthesis and timing, large build",
+        f"# Synthesis and timing, {build} build",
         "",
         f"Yosys with the ABC speed script onto ASAP7 RVT cells, OpenSTA at the slow corner, "
         f"clock period {PERIOD_PS} ps, ideal clocks, no wire parasitics, reset paths not timed. "
@@ -228,11 +228,13 @@ def main():
     parser.add_argument("--unit", action="append", choices=UNITS,
                         help="synthesize one instance of this unit only (repeatable)")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--build-dir", default="build/syn")
+    parser.add_argument("--build", choices=["large", "small"], default="large")
+    parser.add_argument("--build-dir", help="defaults to build/syn, or build/syn-small for the small build")
     args = parser.parse_args()
 
-    build_dir = ROOT / args.build_dir
-    env = dict(os.environ, **library_env(build_dir))
+    default_dir = "build/syn" if args.build == "large" else f"build/syn-{args.build}"
+    build_dir = ROOT / (args.build_dir or default_dir)
+    env = dict(os.environ, **library_env(build_dir, args.build))
     units = args.unit or UNITS
 
     # elaborate the whole design and list the unit instances
@@ -241,7 +243,7 @@ def main():
     top.error = synthesize(top, env, "top", patterns)
     if top.error:
         print(f"dzh_t2t: {top.error}")
-        write_report(build_dir / "report.md", units, [], top)
+        write_report(build_dir / "report.md", args.build, units, [], top)
         return 2
 
     instances = []
@@ -276,7 +278,7 @@ def main():
             top.error = time_design(top, env, netlists)
         print(f"dzh_t2t: {top.error or f'{top.slack():.1f} ps'}", flush=True)
 
-    failing = write_report(report, units, instances, top)
+    failing = write_report(report, args.build, units, instances, top)
     print(f"wrote {report.relative_to(ROOT)}")
     if (top and top.error) or any(job.error for job in instances):
         return 2

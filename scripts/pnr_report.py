@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of every layout run under build/pnr."""
+import argparse
+import os
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
+COUNTS = ["cells", "macros", "nets", "routed", "unrouted", "drc"]
+AREAS = ["area", "core_area", "utilisation"]
+FINAL_LINE = re.compile(
+    r"^(?:(?P<count>cells|macros|nets|routed|unrouted|drc) (?P<count_value>\d+)"
+    r"|(?P<area>area|core_area|utilisation) (?P<area_value>-?[0-9.]+)"
+    r"|clock (?P<clock>\S+) (?P<period>[0-9.]+)"
+    r"|slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.]+) (?P<start>\S+) (?P<end>\S+)"
+    r"|(?P<done>done))$")
+STAGE_LINE = re.compile(r"^(\S+)\s+(\d+)\s+(\d+)(?:\s+\S+)?$")
+YOSYS_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_final(path):
+    if not path.exists():
+        raise ReportError(f"missing {os.path.relpath(path, ROOT)}")
+    figures = {"clocks": [], "slack": {}}
+    lines = path.read_text().splitlines()
+    for number, line in enumerate(lines, 1):
+        match = FINAL_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path.name}:{number}: unparsed line: {line}")
+        if match["count"]:
+            figures[match["count"]] = int(match["count_value"])
+        elif match["area"]:
+            figures[match["area"]] = float(match["area_value"])
+        elif match["clock"]:
+            figures["clocks"].append((match["clock"], float(match["period"])))
+        elif match["corner"]:
+            figures["slack"][(match["corner"], match["check"])] = (
+                float(match["slack"]), match["start"], match["end"])
+    if not lines or lines[-1] != "done":
+        raise ReportError(f"{path.name} is incomplete")
+    missing = [key for key in COUNTS + AREAS if key not in figures]
+    missing += [f"{corner} {check}" for corner in CORNERS for check in CHECKS
+                if (corner, check) not in figures["slack"]]
+    if not figures["clocks"]:
+        missing.append("clocks")
+    if missing:
+        raise ReportError(f"{path.name} lacks {', '.join(missing)}")
+    return figures
+
+
+def read_logs(log_dir):
+    """Sum the run time over the stage logs and take the largest peak memory."""
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        raise ReportError(f"no logs in {os.path.relpath(log_dir, ROOT)}")
+    unfinished = [log.name for log in logs if log.name.endswith(".tmp.log")]
+    if unfinished:
+        raise ReportError(f"run not finished ({', '.join(unfinished)})")
+    if not any(log.name.startswith("6_report") for log in logs):
+        raise ReportError("no final report log")
+    seconds = 0.0
+    memory_mb = 0.0
+    for log in logs:
+        lines = log.read_text(errors="replace").splitlines()
+        last = lines[-1].strip() if lines else ""
+        stage = STAGE_LINE.match(last)
+        yosys = YOSYS_LINE.match(last)
+        if stage and stage[1] == log.stem:
+            seconds += int(stage[2])
+            memory_mb = max(memory_mb, int(stage[3]))
+        elif yosys:
+            seconds += int(yosys[1] or 0) * 3600 + int(yosys[2]) * 60 + float(yosys[3])
+            memory_mb = max(memory_mb, int(yosys[4]) / 1024)
+        else:
+            raise ReportError(f"{log.name}: no run time on its last line")
+    return seconds, memory_mb
+
+
+def unit_table(name, figures, seconds, memory_mb):
+    rows = [
+        ("Cells", f"{figures['cells']:,}"),
+        ("Macros", f"{figures['macros']}"),
+        ("Area (um^2)", f"{figures['area']:,.1f}"),
+        ("Utilisation (%)", f"{figures['utilisation']:.1f}"),
+        ("Routed nets", f"{figures['routed']:,} of {figures['nets']:,}"),
+        ("Unrouted nets", f"{figures['unrouted']}"),
+        ("DRC violations", f"{figures['drc']}"),
+    ]
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack, start, end = figures["slack"][(corner, check)]
+            rows.append((f"{corner} {check} slack (ps)", f"{slack:.1f} (`{start}` to `{end}`)"))
+    clocks = ", ".join(f"{clock} {period:.1f} ps" for clock, period in figures["clocks"])
+    rows.append(("Clocks", clocks))
+    rows.append(("Run time (min)", f"{seconds / 60:.1f}"))
+    rows.append(("Peak memory (MB)", f"{memory_mb:,.0f}"))
+    lines = [f"## {name}", "", "| Measure | Value |", "|---|---|"]
+    lines += [f"| {label} | {value} |" for label, value in rows]
+    return "\n".join(lines)
+
+
+def failures(figures, period_ps):
+    found = []
+    if figures["unrouted"]:
+        found.append(f"{figures['unrouted']} unrouted nets")
+    if figures["drc"]:
+        found.append(f"{figures['drc']} DRC violations")
+    for (corner, check), (slack, _, _) in figures["slack"].items():
+        if slack < 0:
+            found.append(f"{check} slack {slack:.1f} ps at {corner}")
+    for clock, period in figures["clocks"]:
+        if abs(period - period_ps) > 0.05:
+            found.append(f"clock {clock} at {period} ps")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("designs", nargs="*", help="design names under build/pnr (default: all)")
+    parser.add_argument("--pnr-dir", default="build/pnr")
+    parser.add_argument("--period", type=float, default=3103.0, help="clock period in ps")
+    args = parser.parse_args()
+
+    pnr_dir = (ROOT / args.pnr_dir).resolve()
+    runs = sorted(path for path in pnr_dir.glob("logs/asap7/*/*") if path.is_dir())
+    if args.designs:
+        runs = [run for run in runs if run.parent.name in args.designs]
+        absent = set(args.designs) - {run.parent.name for run in runs}
+        if absent:
+            print(f"no layout run of {', '.join(sorted(absent))}")
+            return 2
+    if not runs:
+        print(f"no layout run under {os.path.relpath(pnr_dir, ROOT)}")
+        return 2
+
+    broken = failing = 0
+    for log_dir in runs:
+        design, variant = log_dir.parent.name, log_dir.name
+        name = design if variant == "base" else f"{design} ({variant})"
+        report = pnr_dir / "reports" / "asap7" / design / variant / "6_dzh_final.rpt"
+        try:
+            figures = read_final(report)
+            seconds, memory_mb = read_logs(log_dir)
+        except (ReportError, OSError) as error:
+            print(f"## {name}\n\nnot reported: {error}\n")
+            broken += 1
+            continue
+        print(unit_table(name, figures, seconds, memory_mb))
+        found = failures(figures, args.period)
+        print("\nSign-off: " + ("; ".join(found) if found else "met") + "\n")
+        failing += bool(found)
+    if broken:
+        return 2
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -88,30 +88,30 @@ module dzh_ord_port
   localparam int HOLD_W = $clog2(LOG_HOLD);
 
   // frame being sent
-  field_map_t                   cur_map;
-  field_val_t                   cur_value;
-  logic        [          15:0] cur_ip_csum;
-  logic        [          19:0] cur_tcp_part;
-  logic                         cur_host_buf;
-  logic        [BEAT_IDX_W-1:0] last_index;
-  logic        [   COUNT_W-1:0] last_count;
+  field_map_t                  cur_map;
+  field_val_t                  cur_value;
+  logic       [          15:0] cur_ip_csum;
+  logic       [          19:0] cur_tcp_part;
+  logic                        cur_host_buf;
+  logic       [BEAT_IDX_W-1:0] last_index;
+  logic       [   COUNT_W-1:0] last_count;
 
   // start choice
-  logic                         can_start;
-  logic                         hold_room;
-  logic                         start_head;
-  logic                         start_lane;
-  logic                         start_host;
-  logic                         start_order;
-  logic                         drop_head;
-  logic        [ SESSION_W-1:0] head_session;
-  logic        [ SESSION_W-1:0] drop_session;
-  logic        [    LANE_W-1:0] lane;
-  ord_entry_t                   start_entry;
-  logic        [ SESSION_W-1:0] start_session;
-  logic        [      HOLD_W:0] hold_count;
-  logic        [    HOLD_W-1:0] hold_write;
-  logic                         emitting;
+  logic                        can_start;
+  logic                        hold_room;
+  logic                        start_head;
+  logic                        start_lane;
+  logic                        start_host;
+  logic                        start_order;
+  logic                        drop_head;
+  logic       [ SESSION_W-1:0] head_session;
+  logic       [ SESSION_W-1:0] drop_session;
+  logic       [    LANE_W-1:0] lane;
+  ord_entry_t                  start_entry;
+  logic       [ SESSION_W-1:0] start_session;
+  logic       [      HOLD_W:0] hold_count;
+  logic       [    HOLD_W-1:0] hold_write;
+  logic                        emitting;
 
   // frames started and not yet past end_commit, oldest first
   typedef struct packed {
@@ -123,7 +123,7 @@ module dzh_ord_port
     logic [HOLD_W-1:0]    hold_index;
   } open_frame_t;
 
-  open_frame_t       open_frame [2];
+  open_frame_t       open_frame  [2];
   open_frame_t       start_frame;
   logic        [1:0] open_count;
   logic              open_pop;
@@ -541,7 +541,7 @@ module dzh_ord_port
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      hold_read <= '0;
+      hold_read  <= '0;
       hold_write <= '0;
       hold_count <= '0;
     end else begin
@@ -557,9 +557,8 @@ module dzh_ord_port
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < LOG_HOLD; h++) begin
-      hold[h].entry.vstate <= vstate_next(
-          hold[h].entry.vstate, hold[h].entry.trig_port, hold[h].entry.trig_frame, verdict
-      );
+      hold[h].entry.vstate <= vstate_next(hold[h].entry.vstate, hold[h].entry.trig_port,
+                                          hold[h].entry.trig_frame, verdict);
     end
     if (hold_push) begin
       hold[hold_write] <= push_entry;
@@ -573,7 +572,7 @@ module dzh_ord_port
 
   assign head_hold = hold[hold_read];
 
-  // An abortable order frame is the newest open frame, because nothing starts behind it. It is
+  // an abortable order frame is the newest open frame, because nothing starts behind it. It is
   // aborted once its trigger state is bad, and an abortable-mode one also when its state is
   // still pending in the cycle before the earliest commit of its last FCS block, counted from
   // the cycle its first beat was taken. pcs_tx samples the request for whichever frame has its

@@ -2,16 +2,16 @@ module dzh_ord_queue
   import dzh_pkg::*;
   import dzh_ord_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst,
-    input  logic         [RISK_LANES-1:0] push,
-    input  queue_entry_t [RISK_LANES-1:0] push_entry,
-    input  logic                          pop,
+    input  logic                              clk,
+    input  logic                              rst,
+    input  logic         [    RISK_LANES-1:0] push,
+    input  queue_entry_t [    RISK_LANES-1:0] push_entry,
+    input  logic                              pop,
     input  dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
-    output logic                          head_valid,
-    output queue_entry_t                  head,
-    output logic                          empty,
-    output logic                          overflow
+    output logic                              head_valid,
+    output queue_entry_t                      head,
+    output logic                              empty,
+    output logic                              overflow
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
@@ -35,9 +35,8 @@ module dzh_ord_queue
   // waiting orders take the verdict of their trigger frame when it is broadcast
   always_ff @(posedge clk) begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      entries[e].entry.vstate <= vstate_next(
-          entries[e].entry.vstate, entries[e].entry.trig_port, entries[e].entry.trig_frame, verdict
-      );
+      entries[e].entry.vstate <= vstate_next(entries[e].entry.vstate, entries[e].entry.trig_port,
+                                             entries[e].entry.trig_frame, verdict);
     end
     for (int lane = 0; lane < RISK_LANES; lane++) begin
       if (push[lane]) begin

@@ -2,20 +2,20 @@ module dzh_ord_verdict
   import dzh_pkg::*;
   import dzh_ord_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst,
-    input  dzh_verdict_t                                   verdict     [     NUM_PORTS],
-    input  dzh_frame_end_t                                 frame_end   [     NUM_PORTS],
-    input  logic           [            OFS_W-1:0]         rx_bytes    [     NUM_PORTS],
-    input  logic           [   NUM_FEED_PORTS-1:0]         rate_25g,
-    input  logic           [           TIME_W-1:0]         now,
-    input  logic           [       RISK_LANES-1:0][PORT_W-1:0] query_port,
-    input  logic           [       RISK_LANES-1:0][FRAME_ID_W-1:0] query_frame,
-    input  dzh_vstate_e    [       RISK_LANES-1:0]         query_state,
-    output dzh_vstate_e    [       RISK_LANES-1:0]         stamped,
-    output logic                                           end_known   [NUM_FEED_PORTS],
-    output logic           [       FRAME_ID_W-1:0]         end_id      [NUM_FEED_PORTS],
-    output logic           [           TIME_W-1:0]         due         [NUM_FEED_PORTS]
+    input  logic                                                clk,
+    input  logic                                                rst,
+    input  dzh_verdict_t                                        verdict    [     NUM_PORTS],
+    input  dzh_frame_end_t                                      frame_end  [     NUM_PORTS],
+    input  logic           [         OFS_W-1:0]                 rx_bytes   [     NUM_PORTS],
+    input  logic           [NUM_FEED_PORTS-1:0]                 rate_25g,
+    input  logic           [        TIME_W-1:0]                 now,
+    input  logic           [    RISK_LANES-1:0][    PORT_W-1:0] query_port,
+    input  logic           [    RISK_LANES-1:0][FRAME_ID_W-1:0] query_frame,
+    input  dzh_vstate_e    [    RISK_LANES-1:0]                 query_state,
+    output dzh_vstate_e    [    RISK_LANES-1:0]                 stamped,
+    output logic                                                end_known  [NUM_FEED_PORTS],
+    output logic           [    FRAME_ID_W-1:0]                 end_id     [NUM_FEED_PORTS],
+    output logic           [        TIME_W-1:0]                 due        [NUM_FEED_PORTS]
 );
 
   localparam int TAG_W = FRAME_ID_W - VERDICT_AW;
@@ -26,7 +26,7 @@ module dzh_ord_verdict
     logic             good;
   } recent_t;
 
-  recent_t      [VERDICT_ENTRIES-1:0] recent[NUM_FEED_PORTS];
+  recent_t      [VERDICT_ENTRIES-1:0] recent       [NUM_FEED_PORTS];
   dzh_verdict_t [ NUM_FEED_PORTS-1:0] feed_verdict;
 
   for (genvar p = 0; p < NUM_FEED_PORTS; p++) begin : g_feed

@@ -144,7 +144,7 @@ module dzh_ord_tb;
     longint unsigned tx_ts;
     bit              timed;
     longint          release_at;
-    dzh_vstate_e     vstate_in = VSTATE_PENDING;
+    dzh_vstate_e     vstate_in        = VSTATE_PENDING;
     longint          last_taken;
     bit              abortable_start;
   endclass
@@ -168,7 +168,7 @@ module dzh_ord_tb;
   class tx_frame_c;
     longint first_taken;
     longint start_due;
-    longint due = -1;
+    longint due              = -1;
     longint fcs_from;
     longint earliest_commit;
     bit     end_abort;
@@ -554,7 +554,7 @@ module dzh_ord_tb;
         u_ts.tx_ts[p] <= '0;
         in_frame[p] <= 1'b0;
         saw_first[p] <= 1'b0;
-        tx_open[p] = {};
+        tx_open[p]  = {};
         tx_ended[p] = {};
         idle_until[p] <= 0;
         phase <= 0;
@@ -610,14 +610,14 @@ module dzh_ord_tb;
             end
             // a frame behind another commits at least a few blocks after it
             if (due < f.start_due + 3) due = f.start_due + 3;
-            in_frame[p] <= 1'b0;
+            in_frame[p]  <= 1'b0;
             saw_first[p] <= 1'b0;
             f.due = due;
             f.fcs_from = due - 1 - $urandom_range(0, 2);
             if (f.fcs_from <= cycle + 1) f.fcs_from = cycle + 1;
             if (f.fcs_from <= f.start_due) f.fcs_from = f.start_due;
             f.abort_seen = 1'b0;
-            f.end_abort = $urandom_range(0, 99) < abort_rate;
+            f.end_abort  = $urandom_range(0, 99) < abort_rate;
             idle_until[p] <= cycle + $urandom_range(1, 4);
             frame_done(p, rx_bytes[p], first_valid[p], f);
             if (f.order != null) f.order.last_taken = cycle;
@@ -641,9 +641,11 @@ module dzh_ord_tb;
             u_ts.tx_ts[p] <= ts_now + 64'(p);
           end
         end
-        u_tx.end_commit[p]  <= head != null && cycle + 1 == head.due;
+        u_tx.end_commit[p] <= head != null && cycle + 1 == head.due;
         u_tx.end_aborted[p] <= head != null && cycle + 1 == head.due &&
-            ((head.end_abort && may_abort(head)) || head.abort_seen);
+            ((head.end_abort && may_abort(
+            head
+        )) || head.abort_seen);
         if (head != null && cycle + 1 == head.due) begin
           void'(tx_open[p].pop_front());
           tx_ended[p].push_back(head);
@@ -1546,7 +1548,7 @@ module dzh_ord_tb;
 
   int early_order_behind_host;
   int early_order_behind_order;
-  int early_host_pairs       [2];
+  int early_host_pairs         [2];
   int waited_behind_pending;
 
   task automatic pipeline_test();
@@ -1616,7 +1618,9 @@ module dzh_ord_tb;
              "order %0d of another session started in %0d, expected %0d (order %0d started %0d last beat %0d end %0d, order %0d end %0d)",
              next.id,
              next.start,
-             port_free_from(port, same.start + 1),
+             port_free_from(
+                 port, same.start + 1
+             ),
              same.id,
              same.start,
              same.last_taken,
@@ -1663,8 +1667,13 @@ module dzh_ord_tb;
       wait_idle();
       for (int k = 0; k < 6; k++) begin
         host_c hk;
-        hk = make_host((round % 3 == 2) ? 0 : port, (round % 3 != 2) && k % 2 == 1, 0,
-                       (k % 3 == 0) ? 256 : (k % 3 == 1) ? 60 : $urandom_range(54, 256));
+        hk = make_host(
+            (round % 3 == 2) ? 0 : port,
+            (round % 3 != 2) && k % 2 == 1,
+            0,
+            (k % 3 == 0) ? 256 : (k % 3 == 1) ? 60 : $urandom_range(
+                54, 256)
+        );
         queue_host(hk, 1'b1);
       end
       while (host_pending() != 0 || txi_data.size() != 0) @(posedge clk);
@@ -1702,7 +1711,7 @@ module dzh_ord_tb;
         bit good;
         int fport;
         wait_idle();
-        good = (offset + round) % 3 != 0;
+        good  = (offset + round) % 3 != 0;
         fport = $urandom_range(0, NUM_FEED_PORTS - 1);
         // the directed order is driven in the cycle after it is queued, the verdict in the
         // cycle after its due cycle is reached
@@ -1718,8 +1727,10 @@ module dzh_ord_tb;
         end
         wait_sent(o);
         if (t.verdict_cycle - o.arrival != -offset)
-          fail($sformatf("verdict %0d cycles after the order, wanted %0d",
-                         t.verdict_cycle - o.arrival, -offset));
+          fail(
+              $sformatf(
+              "verdict %0d cycles after the order, wanted %0d", t.verdict_cycle - o.arrival, -offset
+              ));
         if (o.abortable && good) begin
           longint expected;
           expected = ((t.verdict_cycle > o.arrival) ? t.verdict_cycle : o.arrival) + 2;
@@ -2159,7 +2170,8 @@ module dzh_ord_tb;
               continue;
             host_checked++;
             if (o.start - o.arrival > host_delay_max) host_delay_max = o.start - o.arrival;
-            if (h.end_cycle + 1 - h.start > host_time_max) host_time_max = h.end_cycle + 1 - h.start;
+            if (h.end_cycle + 1 - h.start > host_time_max)
+              host_time_max = h.end_cycle + 1 - h.start;
           end
         end else begin
           immediate_checked++;
@@ -2445,7 +2457,7 @@ module dzh_ord_tb;
         line_pattern = 1'b1;
       end
       "pipeline", "verdicts": begin
-        order_count  = 0;
+        order_count = 0;
         line_pattern = 1'b1;
         bad_rate = 0;
       end

@@ -44,16 +44,16 @@ whose trigger state was VSTATE_GOOD in its start cycle. Every other order frame 
 until its end_commit. A port can start a frame in cycle t when all of these hold:
 
 #. Every beat of the previous frame of the port has been taken by pcs_tx (valid and ready) in
-   cycle t or earlier.
+   a cycle before t.
 #. If the previous frame is abortable, its tx.end_commit has pulsed in a cycle before t.
 #. Of the frames started on the port before cycle t, at most one has not yet had its
    tx.end_commit in a cycle before t.
 
 tx.end_commit pulses of a port belong to its started frames in start order. Behind a frame that
-can no longer be aborted, the next frame therefore starts as soon as the last beat of that frame
-has been taken, and pcs_tx takes its first beat before the last block of the previous frame has
-committed. Its start block then waits inside pcs_tx for the inter-frame gap and the deficit idle
-count only. Behind an abortable frame the next frame starts at the earliest in the cycle after
+can no longer be aborted, the next frame therefore starts in the cycle after the last beat of
+that frame has been taken, and pcs_tx takes its first beat before the last block of the previous
+frame has committed. Its start block then waits inside pcs_tx for the inter-frame gap and the
+deficit idle count only. Behind an abortable frame the next frame starts at the earliest in the cycle after
 end_commit, so the abort of a frame is settled before the next frame of its port allocates.
 
 When a port can start, it picks, in this order:
@@ -160,8 +160,9 @@ port are not delayed, because only released heads take part in the start choice.
 Latency
 ^^^^^^^
 
-An immediate order that arrives on risk.order in cycle T, on a port with no frame in progress,
-no older released order for the port and an empty session queue, starts in cycle T. Its first
+An immediate order that arrives on risk.order in cycle T, on a port that can start a frame in
+that cycle, with no older released order for the port and an empty session queue, starts in
+cycle T. Its first
 beat is on tx.beat in cycle T + 1 with valid and first set. From then on a beat of 16 bytes is
 ready in every cycle, so the beat register is refilled in the cycle it is taken and the frame
 never has a gap at either rate. Template rows are read one per cycle and host frame buffers

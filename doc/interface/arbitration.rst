@@ -43,6 +43,11 @@ delivered is reported to the host as tainted and is not replayed from the other 
 sequence numbers of a venue are strictly increasing, and no number is both decided and reported
 as a gap.
 
+The messages of a packet leave the feed marked good when its good verdict had arrived by the
+time it was accepted, which always holds for a packet that waited above the expected number. A
+packet accepted before its verdict, including a copy that waited only for the decoder, is marked
+pending. The feed part gives the rule with the message slot fields.
+
 Line capacity
 ^^^^^^^^^^^^^
 

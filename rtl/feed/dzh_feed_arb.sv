@@ -45,17 +45,18 @@ module dzh_feed_arb
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       logic [IDX_W-1:0] count;
-      logic [  SEQ_W:0] end_seq;
+      logic [SEQ_W+1:0] below;
       for (int b = 0; b < 8; b++) begin
         first_seq[x][8*(7-b)+:8] = head_line[x].data[b];
       end
       count = {head_line[x].data[8], head_line[x].data[9]};
-      end_seq = {1'b0, first_seq[x]} + (SEQ_W + 1)'(count);
+      // S + N <= E is taken from the sign of S + N - E - 1, a single three-input sum
+      below = {2'b00, first_seq[x]} + (SEQ_W + 2)'(count) + ~{2'b00, expected};
       visible[x] = head_line[x].valid && head_line[x].lo == '0 && !drain[x] &&
           !(busy && sel == x[0]);
       header[x] = visible[x] && head_line[x].count >= TAKE_W'(HEADER_BYTES);
       short_packet[x] = visible[x] && !header[x] && head_line[x].eop;
-      duplicate[x] = count == '0 || end_seq <= {1'b0, expected};
+      duplicate[x] = count == '0 || below[SEQ_W+1];
       covers[x] = !duplicate[x] && first_seq[x] <= expected;
       gap[x] = !duplicate[x] && !covers[x];
       good[x] = head_line[x].packet.verdict_valid && head_line[x].packet.verdict_good;

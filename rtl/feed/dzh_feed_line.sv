@@ -407,6 +407,7 @@ module dzh_feed_line
   logic [ROW_W:0] end_rows;
   logic [ROW_W:0] done_rows;
   logic [ROW_W:0] ended_rows_kept;
+  logic [REC_W:0] record_count_kept;
 
   always_comb begin
     logic [OFS_W-1:0] end_len;
@@ -414,7 +415,8 @@ module dzh_feed_line
         verdict.frame_id == in_rec.packet.frame_id;
 
     // the newest record moves to the RAM when the next packet is admitted
-    record_write = accept_new && (record_count > (REC_W + 1)'(done));
+    record_write = accept_new &&
+        (done ? record_count > (REC_W + 1)'(1) : record_count != '0);
     record_ram_wdata = in_rec;
     if (in_verdict) begin
       record_ram_wdata.packet.verdict_valid = 1'b1;
@@ -431,6 +433,7 @@ module dzh_feed_line
     end_rows = (ROW_W + 1)'((OFS_W + 1)'(end_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
     done_rows = (ROW_W + 1)'((OFS_W + 1)'(head_len) + (OFS_W + 1)'(COLS - 1) >> COL_W);
     ended_rows_kept = ended_rows + (beat_ends ? end_rows : '0);
+    record_count_kept = record_count + (REC_W + 1)'(accept_new);
   end
 
   dzh_ram_sp #(
@@ -446,15 +449,17 @@ module dzh_feed_line
   );
 
   // record queue with the same order rules as the row queue
-  logic record_pop;
   logic record_through;
-  logic [1:0] rq_kept;
   logic [1:0] rq_valid_next;
   logic [REC_W-1:0] rq_index_next[2];
   record_t rq_data_next[2];
   record_t rq_data_seen[2];
   record_t record_read_seen;
   record_t record_write_seen;
+  logic [1:0] through_case;
+  logic [1:0] rq_valid_case[2];
+  logic [REC_W-1:0] rq_index_case[2][2];
+  record_t rq_data_case[2][2];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic record_t with_verdict(record_t record, dzh_verdict_t arriving);
@@ -476,27 +481,37 @@ module dzh_feed_line
     record_read_seen = with_verdict(record_ram_rdata, verdict);
     record_write_seen = with_verdict(record_ram_wdata, verdict);
 
-    // done comes late, so both outcomes are compared ahead
-    record_pop = rq_valid[0] &&
-        (done ? rq_index[0] != record_rd + 1'b1 : rq_index[0] != record_rd);
-    record_through = record_write && !record_inflight && record_fetch_base == in_record &&
-        (32'(rq_valid[0]) + 32'(rq_valid[1]) - 32'(record_pop) < 2);
-    rq_kept = record_pop ? {1'b0, rq_valid[1]} : rq_valid;
-    rq_index_next[0] = record_pop ? rq_index[1] : rq_index[0];
-    rq_data_next[0] = record_pop ? rq_data_seen[1] : rq_data_seen[0];
-    rq_index_next[1] = rq_index[1];
-    rq_data_next[1] = rq_data_seen[1];
-    rq_valid_next = rq_kept;
-    if (record_inflight) begin
-      rq_valid_next[rq_kept[0]] = 1'b1;
-      rq_index_next[rq_kept[0]] = record_inflight_index;
-      rq_data_next[rq_kept[0]] = record_read_seen;
+    // Done comes late, so the next queue is built for both of its values and done selects one.
+    for (int d = 0; d < 2; d++) begin
+      logic       write;
+      logic       pop;
+      logic [1:0] kept;
+      write = accept_new && (record_count > (REC_W + 1)'(d));
+      pop = rq_valid[0] && rq_index[0] != record_rd + REC_W'(d);
+      through_case[d] = write && !record_inflight && record_fetch_base == in_record &&
+          (32'(rq_valid[0]) + 32'(rq_valid[1]) - 32'(pop) < 2);
+      kept = pop ? {1'b0, rq_valid[1]} : rq_valid;
+      rq_index_case[d][0] = pop ? rq_index[1] : rq_index[0];
+      rq_data_case[d][0] = pop ? rq_data_seen[1] : rq_data_seen[0];
+      rq_index_case[d][1] = rq_index[1];
+      rq_data_case[d][1] = rq_data_seen[1];
+      rq_valid_case[d] = kept;
+      if (record_inflight) begin
+        rq_valid_case[d][kept[0]] = 1'b1;
+        rq_index_case[d][kept[0]] = record_inflight_index;
+        rq_data_case[d][kept[0]] = record_read_seen;
+      end
+      if (through_case[d]) begin
+        rq_valid_case[d][kept[0]||record_inflight] = 1'b1;
+        rq_index_case[d][kept[0]||record_inflight] = in_record;
+        rq_data_case[d][kept[0]||record_inflight] = record_write_seen;
+      end
     end
-    if (record_through) begin
-      rq_valid_next[rq_kept[0]||record_inflight] = 1'b1;
-      rq_index_next[rq_kept[0]||record_inflight] = in_record;
-      rq_data_next[rq_kept[0]||record_inflight] = record_write_seen;
-    end
+
+    record_through = done ? through_case[1] : through_case[0];
+    rq_valid_next = done ? rq_valid_case[1] : rq_valid_case[0];
+    rq_index_next = done ? rq_index_case[1] : rq_index_case[0];
+    rq_data_next = done ? rq_data_case[1] : rq_data_case[0];
   end
 
   always_ff @(posedge clk) begin
@@ -510,7 +525,7 @@ module dzh_feed_line
       record_inflight <= 1'b0;
       record_fetch <= '0;
     end else begin
-      record_count <= record_count + (REC_W + 1)'(accept_new) - (REC_W + 1)'(done);
+      record_count <= done ? record_count_kept - 1'b1 : record_count_kept;
       ended_rows <= done ? ended_rows_kept - done_rows : ended_rows_kept;
       if (done) begin
         record_rd <= record_rd + 1'b1;

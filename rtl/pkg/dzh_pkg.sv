@@ -294,6 +294,17 @@ package dzh_pkg;
     logic [TS_W-1:0]           rx_ts;
   } dzh_decision_t;
 
+  // decision fields that fan out across the risk checks, registered again in
+  // trig so that each copy drives a part of the load
+  localparam int DEC_COPIES = 4;
+
+  typedef struct packed {
+    logic [MSG_TAG_W-1:0] tag;
+    logic [INSTR_W-1:0]   instr;
+    logic [SESSION_W-1:0] session;
+    dzh_side_e            side;
+  } dzh_dec_copy_t;
+
   // instrument of a message as soon as the book lookup resolves it, trig to
   // risk, at most one per venue per cycle; lets risk read its per-instrument
   // state before the decision

@@ -14,40 +14,39 @@ module dzh_risk
   localparam int INSTR_ITEM_DELAY = PREFETCH_DIST;
 
   // per-venue instrument state
-  logic                             venue_init_done   [NUM_VENUES];
-  logic                             host_pre_req      [NUM_VENUES];
-  logic                             host_pre_issue    [NUM_VENUES];
-  logic             [MSG_TAG_W-1:0] slot_tag          [NUM_VENUES] [MSG_SLOTS];
-  logic             [  INSTR_W-1:0] slot_instr        [NUM_VENUES] [MSG_SLOTS];
-  risk_view_t                       slot_view         [NUM_VENUES] [MSG_SLOTS];
-  logic             [         63:0] slot_max_notional [NUM_VENUES] [MSG_SLOTS];
-  logic             [         31:0] slot_late_pos     [NUM_VENUES] [MSG_SLOTS];
-  logic             [         63:0] slot_late_notional[NUM_VENUES] [MSG_SLOTS];
-  risk_view_t                       host_view         [NUM_VENUES];
-  risk_commit_bus_t                 commit            [NUM_VENUES];
-  logic                             limit_req         [NUM_VENUES];
-  logic                             limit_take        [NUM_VENUES];
-  logic                             limit_done        [NUM_VENUES];
-  risk_limit_t                      limit_rdata       [NUM_VENUES];
+  logic                              venue_init_done   [NUM_VENUES];
+  logic                              host_pre_req      [NUM_VENUES];
+  logic                              host_pre_issue    [NUM_VENUES];
+  dzh_dec_copy_t    [DEC_COPIES-1:0] slot_copy         [NUM_VENUES] [MSG_SLOTS];
+  risk_view_t                        slot_view         [NUM_VENUES] [MSG_SLOTS];
+  logic             [          63:0] slot_max_notional [NUM_VENUES] [MSG_SLOTS];
+  logic             [          31:0] slot_late_pos     [NUM_VENUES] [MSG_SLOTS];
+  logic             [          63:0] slot_late_notional[NUM_VENUES] [MSG_SLOTS];
+  risk_view_t                        host_view         [NUM_VENUES];
+  risk_commit_bus_t                  commit            [NUM_VENUES];
+  logic                              limit_req         [NUM_VENUES];
+  logic                              limit_take        [NUM_VENUES];
+  logic                              limit_done        [NUM_VENUES];
+  risk_limit_t                       limit_rdata       [NUM_VENUES];
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
-  logic                             bank_overflow     [NUM_VENUES];
+  logic                              bank_overflow     [NUM_VENUES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             init_done;
+  logic                              init_done;
 
   // pending table request
-  logic                             table_valid;
-  logic                             table_write;
-  dzh_table_e                       table_id;
-  logic             [TBL_IDX_W-1:0] table_index;
-  logic             [   TBL_DW-1:0] table_data;
-  logic                             table_issued;
-  logic                             table_ack;
-  logic             [   TBL_DW-1:0] table_rdata;
-  logic             [  VENUE_W-1:0] table_venue;
-  logic                             table_instr;
-  logic                             table_session;
-  logic                             table_limit;
-  logic                             table_in_range;
+  logic                              table_valid;
+  logic                              table_write;
+  dzh_table_e                        table_id;
+  logic             [ TBL_IDX_W-1:0] table_index;
+  logic             [    TBL_DW-1:0] table_data;
+  logic                              table_issued;
+  logic                              table_ack;
+  logic             [    TBL_DW-1:0] table_rdata;
+  logic             [   VENUE_W-1:0] table_venue;
+  logic                              table_instr;
+  logic                              table_session;
+  logic                              table_limit;
+  logic                              table_in_range;
 
   always_comb begin
     table_limit = table_id == TBL_LIMIT;
@@ -227,8 +226,7 @@ module dzh_risk
   // instrument state per venue
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
     for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_slot
-      assign slot_tag[v][s]   = dec.dec[v][s].tag;
-      assign slot_instr[v][s] = dec.dec[v][s].instr;
+      assign slot_copy[v][s] = dec.copy[v][s];
     end
 
     dzh_risk_instr u_instr (
@@ -239,8 +237,7 @@ module dzh_risk
         .host_pre_req      (host_pre_req[v]),
         .host_pre_instr    (table_index[INSTR_W-1:0]),
         .host_pre_issue    (host_pre_issue[v]),
-        .slot_tag          (slot_tag[v]),
-        .slot_instr        (slot_instr[v]),
+        .slot_copy         (slot_copy[v]),
         .slot_view         (slot_view[v]),
         .slot_max_notional (slot_max_notional[v]),
         .slot_late_pos     (slot_late_pos[v]),
@@ -277,6 +274,7 @@ module dzh_risk
       .clk               (clk),
       .rst               (rst),
       .dec               (dec.dec),
+      .dec_copy          (dec.copy),
       .slot_view         (slot_view),
       .slot_max_notional (slot_max_notional),
       .slot_late_pos     (slot_late_pos),

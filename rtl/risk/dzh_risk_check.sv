@@ -2,34 +2,35 @@ module dzh_risk_check
   import dzh_pkg::*;
   import dzh_risk_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst,
-    input  dzh_decision_t    [      MSG_SLOTS-1:0] dec               [NUM_VENUES],
-    input  risk_view_t                             slot_view         [NUM_VENUES][MSG_SLOTS],
-    input  logic             [               63:0] slot_max_notional [NUM_VENUES][MSG_SLOTS],
-    input  logic             [               31:0] slot_late_pos     [NUM_VENUES][MSG_SLOTS],
-    input  logic             [               63:0] slot_late_notional[NUM_VENUES][MSG_SLOTS],
-    input  risk_view_t                             host_view         [NUM_VENUES],
-    input  risk_host_t                             host_enter,
-    input  logic                                   kill,
-    input  dzh_sess_tcp_t    [   NUM_SESSIONS-1:0] sess_tcp,
-    input  dzh_tx_start_t    [NUM_ORDER_PORTS-1:0] tx_start,
-    input  logic             [   NUM_SESSIONS-1:0] queue_pop,
-    input  logic             [NUM_ORDER_PORTS-1:0] port_up,
-    input  logic                                   log_credit,
-    output dzh_order_t       [     RISK_LANES-1:0] order,
-    output dzh_reject_t                            reject            [RISK_LANES],
-    output dzh_hostres_rsp_t                       hostres_rsp,
-    output risk_commit_bus_t                       commit            [NUM_VENUES],
-    output logic                                   host_done,
-    output risk_host_kind_e                        host_done_kind,
-    output logic             [         TBL_DW-1:0] host_rdata,
-    output logic             [               31:0] next_order_id,
-    output logic             [          LOG_W-1:0] log_room,
-    input  logic             [   NUM_SESSIONS-1:0] hold_release,
-    output logic             [   NUM_SESSIONS-1:0] hold,
-    input  logic             [      SESSION_W-1:0] read_session,
-    output logic             [         TBL_DW-1:0] read_data
+    input logic clk,
+    input logic rst,
+    input dzh_decision_t [MSG_SLOTS-1:0] dec[NUM_VENUES],
+    input dzh_dec_copy_t [MSG_SLOTS-1:0][DEC_COPIES-1:0] dec_copy[NUM_VENUES],
+    input risk_view_t slot_view[NUM_VENUES][MSG_SLOTS],
+    input logic [63:0] slot_max_notional[NUM_VENUES][MSG_SLOTS],
+    input logic [31:0] slot_late_pos[NUM_VENUES][MSG_SLOTS],
+    input logic [63:0] slot_late_notional[NUM_VENUES][MSG_SLOTS],
+    input risk_view_t host_view[NUM_VENUES],
+    input risk_host_t host_enter,
+    input logic kill,
+    input dzh_sess_tcp_t [NUM_SESSIONS-1:0] sess_tcp,
+    input dzh_tx_start_t [NUM_ORDER_PORTS-1:0] tx_start,
+    input logic [NUM_SESSIONS-1:0] queue_pop,
+    input logic [NUM_ORDER_PORTS-1:0] port_up,
+    input logic log_credit,
+    output dzh_order_t [RISK_LANES-1:0] order,
+    output dzh_reject_t reject[RISK_LANES],
+    output dzh_hostres_rsp_t hostres_rsp,
+    output risk_commit_bus_t commit[NUM_VENUES],
+    output logic host_done,
+    output risk_host_kind_e host_done_kind,
+    output logic [TBL_DW-1:0] host_rdata,
+    output logic [31:0] next_order_id,
+    output logic [LOG_W-1:0] log_room,
+    input logic [NUM_SESSIONS-1:0] hold_release,
+    output logic [NUM_SESSIONS-1:0] hold,
+    input logic [SESSION_W-1:0] read_session,
+    output logic [TBL_DW-1:0] read_data
 );
 
   localparam int TH_W = 36;
@@ -40,22 +41,22 @@ module dzh_risk_check
 
   // first stage result of one instrument item, a decision or the host item
   typedef struct packed {
-    logic                  valid;
-    logic                  ok;
-    logic [INSTR_W-1:0]    instr;
-    logic [COMMITS-1:0]    same_prev;
-    risk_instr_t           state;
-    logic                  pos_from_host;
-    logic                  notional_from_host;
-    logic [TH_W-1:0]       pos_delta;
-    logic [TH_W-1:0]       delta_after_slot0;
-    logic [1:0][TH_W-1:0]  pos_limit;
-    logic [63:0]           notional_delta;
-    logic [63:0]           amount;
-    logic [TH_W-1:0]       collar_low;
-    logic [TH_W-1:0]       collar_high;
-    logic                  qty_bad;
-    logic                  buy;
+    logic                 valid;
+    logic                 ok;
+    logic [INSTR_W-1:0]   instr;
+    logic [COMMITS-1:0]   same_prev;
+    risk_instr_t          state;
+    logic                 pos_from_host;
+    logic                 notional_from_host;
+    logic [TH_W-1:0]      pos_delta;
+    logic [TH_W-1:0]      delta_after_slot0;
+    logic [1:0][TH_W-1:0] pos_limit;
+    logic [63:0]          notional_delta;
+    logic [63:0]          amount;
+    logic [TH_W-1:0]      collar_low;
+    logic [TH_W-1:0]      collar_high;
+    logic                 qty_bad;
+    logic                 buy;
   } item_t;
 
   item_t         [     ITEMS-1:0]                 item_s1           [NUM_VENUES];
@@ -98,13 +99,13 @@ module dzh_risk_check
     assign prev_here  = host_s1.kind == HOST_INSTR && int'(host_s1.venue) == v;
 
     for (genvar i = 0; i < ITEMS; i++) begin : g_item
-      risk_view_t                view;
-      logic        [INSTR_W-1:0] instr;
-      logic                      valid;
-      dzh_side_e                 side;
-      logic        [       31:0] qty;
-      logic        [       63:0] notional;
-      logic                      host_same;
+      risk_view_t               view;
+      logic       [INSTR_W-1:0] instr;
+      logic                     valid;
+      dzh_side_e                side;
+      logic       [       31:0] qty;
+      logic       [       63:0] notional;
+      logic                     host_same;
 
       if (i == ITEM_HOST) begin : g_host
         assign view = host_view[v];
@@ -116,9 +117,9 @@ module dzh_risk_check
         assign host_same = 1'b0;
       end else begin : g_slot
         assign view = slot_view[v][i];
-        assign instr = dec[v][i].instr;
+        assign instr = dec_copy[v][i][1].instr;
         assign valid = dec[v][i].valid;
-        assign side = dec[v][i].side;
+        assign side = dec_copy[v][i][2].side;
         assign qty = dec[v][i].qty;
         assign notional = dec[v][i].notional;
         assign host_same = enter_here && host_enter.instr == instr;
@@ -174,7 +175,8 @@ module dzh_risk_check
         end
         slot0_delta = '0;
         if (i == 1) begin
-          slot0_delta = dec[v][0].side == SIDE_BUY ? TH_W'(dec[v][0].qty) : '0 - TH_W'(dec[v][0].qty);
+          slot0_delta = dec_copy[v][0][3].side == SIDE_BUY ? TH_W'(dec[v][0].qty) :
+              '0 - TH_W'(dec[v][0].qty);
         end
         it.pos_delta = i == ITEM_HOST ? $unsigned(TH_W'(enter_values.pos)) : host_delta + own;
         it.delta_after_slot0 = host_delta + own + slot0_delta;
@@ -217,8 +219,8 @@ module dzh_risk_check
     same_session_next = '0;
     for (int l = 0; l < RISK_LANES; l++) begin
       for (int j = 0; j < l; j++) begin
-        same_session_next[l][j] = dec[l/MSG_SLOTS][l%MSG_SLOTS].session
-            == dec[j/MSG_SLOTS][j%MSG_SLOTS].session;
+        same_session_next[l][j] = dec_copy[l/MSG_SLOTS][l%MSG_SLOTS][3].session
+            == dec_copy[j/MSG_SLOTS][j%MSG_SLOTS][3].session;
       end
     end
   end
@@ -246,7 +248,7 @@ module dzh_risk_check
   always_ff @(posedge clk) begin
     same_session_s1 <= same_session_next;
     for (int v = 0; v < NUM_VENUES; v++) begin
-      slot1_same_s1[v] <= dec[v][1].instr == dec[v][0].instr;
+      slot1_same_s1[v] <= dec_copy[v][1][3].instr == dec_copy[v][0][3].instr;
     end
   end
 
@@ -333,8 +335,12 @@ module dzh_risk_check
         pos = TH_W'($signed(base_pos[v][s]));
 
         // new notional without and with the older slot of this cycle
-        pair = compress(SUM_W'(base_notional[v][s]), SUM_W'(item_s1[v][s].amount),
-                        $unsigned(SUM_W'($signed(item_s1[v][s].notional_delta))));
+        pair = compress(
+          SUM_W'(base_notional[v][s]),
+          SUM_W'(item_s1[v][s].amount),
+          $unsigned(
+              SUM_W'($signed(item_s1[v][s].notional_delta)))
+        );
         pair_after = compress(pair[0], pair[1], SUM_W'(item_s1[v][0].amount));
         notional_after[v][s][0] = 64'(pair[0] + pair[1]);
         notional_after[v][s][1] = 64'(pair_after[0] + pair_after[1]);

@@ -2,29 +2,28 @@ module dzh_risk_instr
   import dzh_pkg::*;
   import dzh_risk_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst,
-    output logic                             init_done,
-    input  dzh_prefetch_t                    pre,
-    input  logic                             host_pre_req,
-    input  logic             [  INSTR_W-1:0] host_pre_instr,
-    output logic                             host_pre_issue,
-    input  logic             [MSG_TAG_W-1:0] slot_tag          [MSG_SLOTS],
-    input  logic             [  INSTR_W-1:0] slot_instr        [MSG_SLOTS],
-    output risk_view_t                       slot_view         [MSG_SLOTS],
-    output logic             [         63:0] slot_max_notional [MSG_SLOTS],
-    output logic             [         31:0] slot_late_pos     [MSG_SLOTS],
-    output logic             [         63:0] slot_late_notional[MSG_SLOTS],
-    output risk_view_t                       host_view,
-    input  risk_commit_bus_t                 commit,
-    input  logic                             limit_req,
-    input  logic                             limit_write,
-    input  logic             [PROFILE_W-1:0] limit_index,
-    input  risk_limit_t                      limit_wdata,
-    output logic                             limit_take,
-    output logic                             limit_done,
-    output risk_limit_t                      limit_rdata,
-    output logic                             overflow
+    input  logic                              clk,
+    input  logic                              rst,
+    output logic                              init_done,
+    input  dzh_prefetch_t                     pre,
+    input  logic                              host_pre_req,
+    input  logic             [   INSTR_W-1:0] host_pre_instr,
+    output logic                              host_pre_issue,
+    input  dzh_dec_copy_t    [DEC_COPIES-1:0] slot_copy         [MSG_SLOTS],
+    output risk_view_t                        slot_view         [MSG_SLOTS],
+    output logic             [          63:0] slot_max_notional [MSG_SLOTS],
+    output logic             [          31:0] slot_late_pos     [MSG_SLOTS],
+    output logic             [          63:0] slot_late_notional[MSG_SLOTS],
+    output risk_view_t                        host_view,
+    input  risk_commit_bus_t                  commit,
+    input  logic                              limit_req,
+    input  logic                              limit_write,
+    input  logic             [ PROFILE_W-1:0] limit_index,
+    input  risk_limit_t                       limit_wdata,
+    output logic                              limit_take,
+    output logic                              limit_done,
+    output risk_limit_t                       limit_rdata,
+    output logic                              overflow
 );
 
   typedef struct packed {
@@ -228,16 +227,21 @@ module dzh_risk_instr
     end
   end
 
+  // each field group is selected by its own copy of the tag
   for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_view
-    logic [ENTRY_W-1:0] index;
+    logic [DEC_COPIES-1:0][ENTRY_W-1:0] index;
 
-    assign index = ENTRY_W'(slot_tag[s]);
+    for (genvar c = 0; c < DEC_COPIES; c++) begin : g_index
+      assign index[c] = ENTRY_W'(slot_copy[s][c].tag);
+    end
 
     always_comb begin
-      slot_view[s].ok    = entry[index].valid && entry[index].ready
-          && entry[index].instr == slot_instr[s];
-      slot_view[s].state = entry_state[index];
-      slot_view[s].limit = entry[index].limit;
+      slot_view[s].ok = entry[index[0]].valid && entry[index[0]].ready
+          && entry[index[0]].instr == slot_copy[s][0].instr;
+      slot_view[s].state = entry_state[index[1]];
+      slot_view[s].limit = entry[index[2]].limit;
+      slot_view[s].limit.max_long = entry[index[3]].limit.max_long;
+      slot_view[s].limit.max_short = entry[index[3]].limit.max_short;
     end
   end
 
@@ -250,7 +254,7 @@ module dzh_risk_instr
     logic [ENTRY_W-1:0] index_q;
 
     always_ff @(posedge clk) begin
-      index_q <= ENTRY_W'(slot_tag[s]);
+      index_q <= ENTRY_W'(slot_copy[s][3].tag);
     end
 
     assign slot_max_notional[s] = entry[index_q].limit.max_notional;

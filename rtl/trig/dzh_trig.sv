@@ -326,7 +326,8 @@ module dzh_trig
 
   // evaluation; a waiting message fired a cycle after its last field, so
   // it always takes the longest delay
-  dzh_decision_t [MSG_SLOTS-1:0] decision;
+  dzh_decision_t [MSG_SLOTS-1:0]                 decision;
+  dzh_dec_copy_t [MSG_SLOTS-1:0][DEC_COPIES-1:0] copy;
 
   dzh_trig_eval #(
       .VENUE(VENUE)
@@ -347,10 +348,12 @@ module dzh_trig
       .frame_id  (snap.frame_id),
       .vstate    (snap.vstate),
       .rx_ts     (snap.rx_ts),
-      .decision  (decision)
+      .decision  (decision),
+      .copy      (copy)
   );
 
-  assign dec.dec[VENUE] = decision;
+  assign dec.dec[VENUE]  = decision;
+  assign dec.copy[VENUE] = copy;
 
   // prefetch for risk
   always_comb begin

@@ -23,7 +23,8 @@ module dzh_trig_eval
     input dzh_vstate_e                                   vstate,
     input logic            [      TS_W-1:0]              rx_ts,
 
-    output dzh_decision_t [MSG_SLOTS-1:0] decision
+    output dzh_decision_t [MSG_SLOTS-1:0]                 decision,
+    output dzh_dec_copy_t [MSG_SLOTS-1:0][DEC_COPIES-1:0] copy
 );
 
   localparam int CONDITIONS = 4;
@@ -48,9 +49,9 @@ module dzh_trig_eval
   logic          [           1:0]      select_delay;
   logic          [CONDITIONS-1:0]      select_enable;
   logic          [CONDITIONS-1:0][2:0] select_op;
-  logic signed   [          63:0]      select_left      [CONDITIONS];
-  logic signed   [          33:0]      select_base      [CONDITIONS];
-  logic signed   [          31:0]      select_value     [CONDITIONS];
+  logic signed   [          63:0]      select_left   [CONDITIONS];
+  logic signed   [          33:0]      select_base   [CONDITIONS];
+  logic signed   [          31:0]      select_value  [CONDITIONS];
   logic signed   [   PRICE_W-1:0]      select_price;
   logic          [     QTY_W-1:0]      select_qty;
   logic          [   FIELD_W-1:0]      qty_value;
@@ -84,20 +85,20 @@ module dzh_trig_eval
       select_qty <= QTY_W'(action.qty);
     end
 
-    select_record            <= '0;
-    select_record.valid      <= 1'b1;
-    select_record.venue      <= VENUE_W'(VENUE);
-    select_record.tag        <= tag;
-    select_record.instr      <= instr;
-    select_record.rule       <= rule_index;
-    select_record.session    <= action.session;
-    select_record.side       <= dzh_side_e'(action.side);
-    select_record.seq        <= seq;
-    select_record.key        <= field[0][KEY_W-1:0];
-    select_record.trig_port  <= port;
-    select_record.trig_frame <= frame_id;
+    select_record             <= '0;
+    select_record.valid       <= 1'b1;
+    select_record.venue       <= VENUE_W'(VENUE);
+    select_record.tag         <= tag;
+    select_record.instr       <= instr;
+    select_record.rule        <= rule_index;
+    select_record.session     <= action.session;
+    select_record.side        <= dzh_side_e'(action.side);
+    select_record.seq         <= seq;
+    select_record.key         <= field[0][KEY_W-1:0];
+    select_record.trig_port   <= port;
+    select_record.trig_frame  <= frame_id;
     select_record.trig_vstate <= vstate;
-    select_record.rx_ts      <= rx_ts;
+    select_record.rx_ts       <= rx_ts;
   end
 
   // compare and action
@@ -122,7 +123,7 @@ module dzh_trig_eval
         condition_true[j] = 1'b1;
       end
     end
-    fire = select_valid && (&condition_true);
+    fire            = select_valid && (&condition_true);
 
     record          = select_record;
     record.price    = select_price;
@@ -160,5 +161,18 @@ module dzh_trig_eval
   end
 
   assign decision = line_q[0];
+
+  // fan-out fields, one register per copy; keep stops synthesis from merging the copies
+  for (genvar c = 0; c < DEC_COPIES; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      for (int l = 0; l < MSG_SLOTS; l++) begin
+        copy[l][c].tag     <= line_d[0][l].tag;
+        copy[l][c].instr   <= line_d[0][l].instr;
+        copy[l][c].session <= line_d[0][l].session;
+        copy[l][c].side    <= line_d[0][l].side;
+      end
+    end
+  end
 
 endmodule

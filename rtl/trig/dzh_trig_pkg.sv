@@ -70,8 +70,11 @@ package dzh_trig_pkg;
           b = rows[3*g+1];
           c = rows[3*g+2];
           next[2*g] = a ^ b ^ c;
-          next[2*g+1] = {(a[NOTIONAL_W-2:0] & b[NOTIONAL_W-2:0]) |
-              (a[NOTIONAL_W-2:0] & c[NOTIONAL_W-2:0]) | (b[NOTIONAL_W-2:0] & c[NOTIONAL_W-2:0]), 1'b0};
+          next[2*g+1] = {
+            (a[NOTIONAL_W-2:0] & b[NOTIONAL_W-2:0]) |
+              (a[NOTIONAL_W-2:0] & c[NOTIONAL_W-2:0]) | (b[NOTIONAL_W-2:0] & c[NOTIONAL_W-2:0]),
+            1'b0
+          };
         end
       end
       for (int r = 0; r < 2; r++) begin

@@ -482,6 +482,14 @@ module dzh_book_trig_tb;
     for (int lane = 0; lane < MSG_SLOTS; lane++) begin
       if (u_dec.dec[0][lane].valid === 1'b1) begin
         seen_decisions.push_back('{int'(cycle), lane, u_dec.dec[0][lane]});
+        for (int c = 0; c < DEC_COPIES; c++) begin
+          if (u_dec.copy[0][lane][c].tag !== u_dec.dec[0][lane].tag ||
+              u_dec.copy[0][lane][c].instr !== u_dec.dec[0][lane].instr ||
+              u_dec.copy[0][lane][c].session !== u_dec.dec[0][lane].session ||
+              u_dec.copy[0][lane][c].side !== u_dec.dec[0][lane].side) begin
+            fail($sformatf("decision lane %0d: copy %0d differs from the decision", lane, c));
+          end
+        end
       end else if (u_dec.dec[0][lane].valid !== 1'b0 && !rst) begin
         fail("decision valid unknown");
       end

@@ -203,8 +203,9 @@ module tb_risk;
     tbl.req = '0;
     csr.req = '0;
     for (int v = 0; v < NUM_VENUES; v++) begin
-      dec.pre[v] = '0;
-      dec.dec[v] = '0;
+      dec.pre[v]  = '0;
+      dec.dec[v]  = '0;
+      dec.copy[v] = '0;
     end
     risk.hostres_req = '0;
     risk.tx_start = '0;
@@ -516,7 +517,13 @@ module tb_risk;
         foreach (sched_dec[x][v][k]) dec.dec[v][k] = sched_dec[x][v][k];
         if (sched_dec[x][v].size() == 2) same_cycle_pairs++;
       end
-      for (int k = 0; k < MSG_SLOTS; k++) dec_at[x][v*MSG_SLOTS+k] = dec.dec[v][k];
+      for (int k = 0; k < MSG_SLOTS; k++) begin
+        dec_at[x][v*MSG_SLOTS+k] = dec.dec[v][k];
+        for (int c = 0; c < DEC_COPIES; c++) begin
+          dec.copy[v][k][c] = '{tag: dec.dec[v][k].tag, instr: dec.dec[v][k].instr,
+                                session: dec.dec[v][k].session, side: dec.dec[v][k].side};
+        end
+      end
     end
     if (sched_pre.exists(x)) sched_pre.delete(x);
     if (sched_dec.exists(x)) sched_dec.delete(x);

@@ -15,7 +15,8 @@ Decisions arrive on ``dec.dec[venue][slot]`` and leave on lane ``venue x 2 + slo
 ``risk.order`` and ``hostq.reject``. All items that enter the pipeline in one cycle form a
 group. A group's orders, reject records and reservation answers appear together in its result
 cycle, two cycles after it entered, and a table access that it carried is acknowledged on the
-table bus in the cycle after that.
+table bus in the cycle after that. The checks read tag, instr, session and side of a decision
+from ``dec.copy[venue][slot]``, which must equal the fields of ``dec.dec[venue][slot]``.
 
 Within a group the host slot comes first, then venue 0 slot 0, venue 0 slot 1, venue 1 slot 0
 and venue 1 slot 1. Each item sees the effect of every earlier item in its group and of every

@@ -997,6 +997,7 @@ package dzh_ref_pkg;
       order.trig_port = frame.port;
       order.trig_frame = frame.frame_id;
       order.trig_good = trigger_good(frame);
+      order.payload_len = accepted_payload(session);
       order.trigger = frame;
       order.timed = timed;
       orders[session].push_back(order);
@@ -1022,6 +1023,12 @@ package dzh_ref_pkg;
     // while it waits, so only the trigger frame itself decides.
     function automatic bit trigger_good(tb_frame frame);
       return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt;
+    endfunction
+
+    // The payload length of the template committed when the order is accepted, 0 before the
+    // first commit. Tests that change a template between orders compare the log with it.
+    function automatic int accepted_payload(int session);
+      return committed[session] ? payload_length(templates[session]) : 0;
     endfunction
 
     // A session host frame that names an order port other than its session's is refused when

@@ -462,9 +462,8 @@ task automatic check_log();
             beat[0][22:20] != order.trig_port || beat[3][47:32] != 16'(order.trig_frame) ||
             beat[2][31:0] != order.price ||
             beat[2][63:32] != order.qty || beat[3][31:0] != order.key || beat[3][61:48] != order.instr ||
-            beat[1][63:48] != model.payload_length(
-              model.templates[order.session]
-          ))
+            beat[1][63:48] != ((order.payload_len != 0) ? order.payload_len :
+                               model.payload_length(model.templates[order.session])))
         tb_error($sformatf("log copy record of order %0d: %s", id, hex(rec)));
       if (beat[4] != rx_stamp(order.trigger.sof_cycle))
         tb_error($sformatf(

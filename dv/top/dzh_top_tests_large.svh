@@ -1252,10 +1252,14 @@ bit large_done;
 
 function automatic bit is_large_test(string name);
   foreach (large_names[i]) if (large_names[i] == name) return 1;
-  return 0;
+  return is_verdict_test(name);
 endfunction
 
 task automatic run_large_test(input string name);
+  if (is_verdict_test(name)) begin
+    run_verdict_test(name);
+    return;
+  end
   foreach (large_names[i]) if (large_names[i] == name) large_selected = i;
   wait (large_done);
 endtask

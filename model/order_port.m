@@ -1,11 +1,12 @@
 -- Sequence allocation on one order port.
 -- Two sessions share the port. Each accepts up to two orders (one sequence unit each) in
--- immediate or abortable mode and one session host frame (two units). Every order carries its trigger verdict state (good, bad or pending), and a pending
--- state can turn good or bad at any time. A frame gets its sequence range when it starts. The
--- next frame may start behind a frame that can no longer be aborted (a host frame, or an order
--- stamped good before it started) while that frame's last block still waits to commit, and behind
--- any other order only once its last block has committed. An aborted order returns its range.
--- A session host frame whose descriptor names the other order port is refused.
+-- immediate or abortable mode and one session host frame (two units). Every order carries its
+-- trigger verdict state (good, bad or pending), and a pending state can turn good or bad at any
+-- time. A frame gets its sequence range when it starts. The next frame may start behind a frame
+-- that can no longer be aborted (a host frame, or an order stamped good before it started) while
+-- that frame's last block still waits to commit, and behind any other order only once its last
+-- block has committed. An aborted order returns its range. A session host frame whose
+-- descriptor names the other order port is refused.
 
 const
   NORD: 2;       -- orders per session

@@ -98,6 +98,8 @@ def read_known(paths):
 
 LONG_FUNCTION = 50000
 FUNCTION_START = re.compile(r"^[A-Za-z].*\) \{$")
+COVERAGE_SETUP = re.compile(r"^VL_ATTR_COLD void .*_configure_coverage\(")
+LONG_COVERAGE_SETUP = 2000
 
 
 def longest_function(path):
@@ -109,6 +111,17 @@ def longest_function(path):
                 start = number
         longest = max(longest, number - start)
     return longest
+
+
+def long_coverage_setup(path):
+    start = None
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle):
+            if start is not None and FUNCTION_START.match(line):
+                break
+            if COVERAGE_SETUP.match(line):
+                start = number
+    return start is not None and number - start > LONG_COVERAGE_SETUP
 
 
 def build(key, test, out_dir, jobs, coverage):
@@ -125,9 +138,10 @@ def build(key, test, out_dir, jobs, coverage):
         if result.returncode == 0:
             # Verilator inlines every testbench task into the initial block that calls it, and gcc
             # takes over ten minutes to optimize such a function, so files holding one build at -O0,
-            # without the precompiled headers made at -O1.
+            # without the precompiled headers made at -O1. The coverage setup of the top-level
+            # testbench is one function of some 25,000 lines that runs once, so it goes the same way.
             slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
-                    if longest_function(p) > LONG_FUNCTION]
+                    if longest_function(p) > LONG_FUNCTION or long_coverage_setup(p)]
             rules = [f"{name}: CPPFLAGS += -O0\n{name}: VK_PCH_I_FAST =\n{name}: VK_PCH_I_SLOW =\n"
                      for name in slow]
             (obj / "long_functions.mk").write_text("".join(rules))

@@ -1,0 +1,22 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 30
+multiclock on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang dzh_pkg.sv dzh_pcs_rx_pkg.sv dzh_pcs_rx_fifo.sv dzh_pcs_rx_read.sv dzh_sync_bits.sv dzh_rx_fifo_proof.sv --top dzh_rx_fifo_proof
+prep -top dzh_rx_fifo_proof
+
+[files]
+dzh_rx_fifo_proof.sv
+../rtl/pkg/dzh_pkg.sv
+../rtl/pcs_rx/dzh_pcs_rx_pkg.sv
+../rtl/pcs_rx/dzh_pcs_rx_fifo.sv
+../rtl/pcs_rx/dzh_pcs_rx_read.sv
+../rtl/lib/dzh_sync_bits.sv

@@ -2,38 +2,38 @@ module dzh_ord_seq_proof
   import dzh_pkg::*;
   import dzh_ord_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst,
-    input logic                                           tx_ready,
-    input logic                                           tx_end_commit,
-    input logic                                           tx_end_aborted,
-    input logic            [                  TS_W-1:0] tx_ts,
-    input logic                                           tx_rate_25g,
-    input logic                                           host_ready,
-    input logic                                           host_buf,
-    input host_desc_t                                     host_desc,
-    input logic                                           buf_write_en,
-    input logic            [                       5:0] buf_write_addr,
-    input logic            [                      63:0] buf_write_data,
-    input dzh_order_t      [            RISK_LANES-1:0] lane_order,
-    input logic            [            RISK_LANES-1:0] lane_bypass,
-    input logic            [          NUM_SESSIONS-1:0] head_release,
-    input logic            [          NUM_SESSIONS-1:0] head_drop,
-    input queue_entry_t    [          NUM_SESSIONS-1:0] head_entry,
-    input logic            [NUM_SESSIONS-1:0][    31:0] ack,
-    input logic            [NUM_SESSIONS-1:0][    15:0] window,
-    input logic            [NUM_SESSIONS-1:0][    15:0] ipid,
-    input logic            [          NUM_SESSIONS-1:0] tmpl_active,
-    input tmpl_fmt_t       [          NUM_SESSIONS-1:0] tmpl_fmt,
-    input logic            [NUM_SESSIONS-1:0][BEAT_W-1:0] tmpl_beat0,
-    input logic            [NUM_SESSIONS-1:0][    15:0] tmpl_ip_csum,
-    input logic            [NUM_SESSIONS-1:0][    19:0] tmpl_tcp_part,
-    input logic            [NUM_SESSIONS-1:0][    15:0] tmpl_bytes,
-    input logic            [                 ROW_W-1:0] tmpl_read_data,
-    input logic                                           verdict_seen[NUM_FEED_PORTS],
-    input logic            [            FRAME_ID_W-1:0] verdict_last[NUM_FEED_PORTS],
-    input logic            [               HISTORY-1:0] verdict_good[NUM_FEED_PORTS],
-    input logic                                           log_pop
+    input logic                                        clk,
+    input logic                                        rst,
+    input logic                                        tx_ready,
+    input logic                                        tx_end_commit,
+    input logic                                        tx_end_aborted,
+    input logic         [        TS_W-1:0]             tx_ts,
+    input logic                                        tx_rate_25g,
+    input logic                                        host_ready,
+    input logic                                        host_buf,
+    input host_desc_t                                  host_desc,
+    input logic                                        buf_write_en,
+    input logic         [             5:0]             buf_write_addr,
+    input logic         [            63:0]             buf_write_data,
+    input dzh_order_t   [  RISK_LANES-1:0]             lane_order,
+    input logic         [  RISK_LANES-1:0]             lane_bypass,
+    input logic         [NUM_SESSIONS-1:0]             head_release,
+    input logic         [NUM_SESSIONS-1:0]             head_drop,
+    input queue_entry_t [NUM_SESSIONS-1:0]             head_entry,
+    input logic         [NUM_SESSIONS-1:0][      31:0] ack,
+    input logic         [NUM_SESSIONS-1:0][      15:0] window,
+    input logic         [NUM_SESSIONS-1:0][      15:0] ipid,
+    input logic         [NUM_SESSIONS-1:0]             tmpl_active,
+    input tmpl_fmt_t    [NUM_SESSIONS-1:0]             tmpl_fmt,
+    input logic         [NUM_SESSIONS-1:0][BEAT_W-1:0] tmpl_beat0,
+    input logic         [NUM_SESSIONS-1:0][      15:0] tmpl_ip_csum,
+    input logic         [NUM_SESSIONS-1:0][      19:0] tmpl_tcp_part,
+    input logic         [NUM_SESSIONS-1:0][      15:0] tmpl_bytes,
+    input logic         [       ROW_W-1:0]             tmpl_read_data,
+    input logic                                        verdict_seen  [NUM_FEED_PORTS],
+    input logic         [  FRAME_ID_W-1:0]             verdict_last  [NUM_FEED_PORTS],
+    input logic         [     HISTORY-1:0]             verdict_good  [NUM_FEED_PORTS],
+    input logic                                        log_pop
 );
 
   // reset in the first cycle
@@ -70,35 +70,35 @@ module dzh_ord_seq_proof
     end
   end
 
-  dzh_tx_beat_t                   tx_beat;
-  logic                           tx_abort_req;
-  logic                           host_start;
-  logic                           host_release;
-  logic                           host_release_buf;
-  logic                           pop_valid;
-  logic          [ SESSION_W-1:0] pop_session;
-  logic                           bypass_valid;
-  logic [$clog2(RISK_LANES)-1:0] bypass_lane;
-  logic                           alloc_valid;
-  logic          [ SESSION_W-1:0] alloc_session;
-  logic          [          31:0] alloc_seq;
-  logic          [          15:0] alloc_ipid;
-  logic                           return_valid;
-  logic          [ SESSION_W-1:0] return_session;
-  logic          [          31:0] return_seq;
-  logic          [          15:0] return_ipid;
-  dzh_tx_start_t                  tx_start;
-  logic                           tmpl_read_en;
-  logic          [   TMPL_AW-1:0] tmpl_read_addr;
-  logic                           log_ready;
-  hold_entry_t                    log_entry;
-  dzh_tx_status_e                 log_status;
-  logic                           count_frame;
-  logic                           count_host;
-  logic                           count_abort;
-  logic                           count_pending;
-  logic          [          31:0] host_seq;
-  logic                           hold_overflow;
+  dzh_tx_beat_t                            tx_beat;
+  logic                                    tx_abort_req;
+  logic                                    host_start;
+  logic                                    host_release;
+  logic                                    host_release_buf;
+  logic                                    pop_valid;
+  logic           [         SESSION_W-1:0] pop_session;
+  logic                                    bypass_valid;
+  logic           [$clog2(RISK_LANES)-1:0] bypass_lane;
+  logic                                    alloc_valid;
+  logic           [         SESSION_W-1:0] alloc_session;
+  logic           [                  31:0] alloc_seq;
+  logic           [                  15:0] alloc_ipid;
+  logic                                    return_valid;
+  logic           [         SESSION_W-1:0] return_session;
+  logic           [                  31:0] return_seq;
+  logic           [                  15:0] return_ipid;
+  dzh_tx_start_t                           tx_start;
+  logic                                    tmpl_read_en;
+  logic           [           TMPL_AW-1:0] tmpl_read_addr;
+  logic                                    log_ready;
+  hold_entry_t                             log_entry;
+  dzh_tx_status_e                          log_status;
+  logic                                    count_frame;
+  logic                                    count_host;
+  logic                                    count_abort;
+  logic                                    count_pending;
+  logic           [                  31:0] host_seq;
+  logic                                    hold_overflow;
 
   dzh_ord_port #(
       .ORDER(1'b1)
@@ -206,9 +206,9 @@ module dzh_ord_seq_proof
   // frame of the session must begin.
   logic [NUM_SESSIONS-1:0][31:0] sent_end;
   logic                          flight_alloc;
-  logic [         SESSION_W-1:0] flight_session;
-  logic [                  31:0] flight_seq;
-  logic [                  15:0] flight_bytes;
+  logic [   SESSION_W-1:0]       flight_session;
+  logic [            31:0]       flight_seq;
+  logic [            15:0]       flight_bytes;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -78,6 +78,9 @@ module dzh_rx_fifo_proof
     if (!rx_rise) begin
       assume (rx_rst == $past(rx_rst));
     end
+    if (!core_rise) begin
+      assume (rst == $past(rst));
+    end
   end
 
   // the write decision of dzh_pcs_rx_decode, without its idle rule that only holds writes back
@@ -187,6 +190,43 @@ module dzh_rx_fifo_proof
     end
     if (rx_started && core_started && write_open) begin
       assert (fill <= FIFO_PW'(FIFO_DEPTH));
+    end
+  end
+
+  // induction strengthening, pointer chain of one session
+  logic [FIFO_PW-1:0] write_seen0;
+  logic [FIFO_PW-1:0] write_seen1;
+  logic [FIFO_PW-1:0] read_seen0;
+  logic [FIFO_PW-1:0] read_seen1;
+  logic [FIFO_PW-1:0] read_published;
+
+  always_comb begin
+    write_seen0 = gray_to_bin(u_fifo.u_sync_write.stage[0][FIFO_PW-1:0]);
+    write_seen1 = gray_to_bin(u_fifo.u_sync_write.stage[1][FIFO_PW-1:0]);
+    read_seen0 = gray_to_bin(u_fifo.u_sync_read.stage[0][FIFO_PW-1:0]);
+    read_seen1 = gray_to_bin(u_fifo.u_sync_read.stage[1][FIFO_PW-1:0]);
+    read_published = u_fifo.read_gray_bin;
+  end
+
+  always_comb begin
+    if (rx_started && core_started) begin
+      assert (u_fifo.read_gray == bin_to_gray(u_fifo.read_gray_bin));
+      if (u_fifo.write_state != 2'd0) begin
+        assert (u_fifo.write_gray == bin_to_gray(u_fifo.write_bin));
+      end
+      if (write_open) begin
+        assert (FIFO_PW'(u_fifo.write_bin - read_seen1) <= FIFO_PW'(FIFO_DEPTH));
+        if (u_fifo.u_sync_read.stage[0][FIFO_PW]) begin
+          assert (FIFO_PW'(read_seen0 - read_seen1) + FIFO_PW'(u_fifo.write_bin - read_seen0) <=
+                  FIFO_PW'(FIFO_DEPTH));
+        end
+      end
+      if (read_ok) begin
+        assert (FIFO_PW'(write_seen1 - u_fifo.read_bin) + FIFO_PW'(write_seen0 - write_seen1) +
+                FIFO_PW'(u_fifo.write_bin - write_seen0) <= FIFO_PW'(FIFO_DEPTH));
+        assert (FIFO_PW'(read_seen0 - read_seen1) + FIFO_PW'(read_published - read_seen0) +
+                FIFO_PW'(u_fifo.read_bin - read_published) + held <= FIFO_PW'(FIFO_DEPTH));
+      end
     end
   end
 

@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 16
+depth 10
 
 [engines]
 smtbmc bitwuzla

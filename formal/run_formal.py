@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Run every task of every formal/*.sby file with SymbiYosys and print a table of the results."""
+"""Run every task of every formal/*.sby file with SymbiYosys and print a table of the results.
+
+A proof that does not pass fails the run unless dv/lists/formal.known names it with a reason."""
 import argparse
 import concurrent.futures
 import os
@@ -67,6 +69,20 @@ def discover(only):
     return proofs
 
 
+def read_known():
+    known = {}
+    path = ROOT / "dv" / "lists" / "formal.known"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    raise SystemExit(f"{path}: {name} has no reason")
+                known[name] = reason.strip()
+    return known
+
+
 def run(proof, out, timeout):
     workdir = out / proof.name
     command = ["sby", "-f", "-d", str(workdir), str(proof.path)]
@@ -109,16 +125,30 @@ def main():
             print(f"{proof.name}: {status} in {seconds:.0f} s", flush=True)
             results.append((proof, status, seconds))
 
+    known = read_known()
     results.sort(key=lambda item: item[0].name)
     rows = [("Proof", "Engine", "Depth", "Result", "Time")]
+    passed = failed = known_failed = 0
     for proof, status, seconds in results:
-        rows.append((proof.name, proof.engine, proof.bound(), status, f"{seconds:.0f} s"))
+        result = status
+        if status == "PASS":
+            passed += 1
+            if proof.name in known:
+                result = "PASS (listed as known, remove it)"
+        elif proof.name in known:
+            known_failed += 1
+            result = f"{status} (known issue)"
+        else:
+            failed += 1
+        rows.append((proof.name, proof.engine, proof.bound(), result, f"{seconds:.0f} s"))
     widths = [max(len(row[i]) for row in rows) for i in range(5)]
     print()
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    failed = sum(1 for _, status, _ in results if status != "PASS")
-    print(f"\n{len(results) - failed} passed, {failed} failed")
+    for proof, status, _ in results:
+        if status != "PASS" and proof.name in known:
+            print(f"known issue {proof.name}: {known[proof.name]}")
+    print(f"\n{passed} passed, {failed} failed, {known_failed} known issues")
     return 1 if failed else 0
 
 

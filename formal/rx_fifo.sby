@@ -1,9 +1,9 @@
 [tasks]
-bmc
+prove
 
 [options]
-mode bmc
-depth 30
+mode prove
+depth 8
 multiclock on
 
 [engines]

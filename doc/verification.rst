@@ -164,6 +164,206 @@ session host frame that does not fit the window is refused and its buffer freed.
 broken copy of each model (acceptance of a waiting packet before its verdict, and allocation before
 the previous frame's commit) was run once and each failed with the expected counterexample.
 
+Formal proofs
+-------------
+
+The proofs run with SymbiYosys on Yosys ``read_slang``. Each one wraps a unit in a harness module
+(``formal/dzh_*_proof.sv``) that drives every input freely, holds reset in the first cycle, states
+what the rest of the design guarantees as assumptions, and checks immediate assertions. Unbounded
+proofs use k-induction with ``smtbmc`` and bitwuzla. Where the induction step needs it, the harness
+also asserts invariants over the unit's own registers, which are then proven with the rest.
+
+``make formal`` runs every task of every ``formal/*.sby`` file, two at a time unless ``JOBS`` is
+given, with a time-out of 240 s per proof, and prints a table of proof, engine, depth, result and
+time. A proof passes only when sby reports ``PASS``. A failed, undecided or timed-out proof fails
+the run unless ``dv/lists/formal.known`` lists it with its reason, and a listed proof is still
+printed with its result. Work directories are written to ``build/formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 30 10
+
+   * - Proof
+     - Design and sizes
+     - Environment
+     - Checked
+     - Bound
+   * - ``feed_arb_model_prove``
+     - ``dzh_feed_arb`` with a packet-level model of the intake and the walk. Sequence numbers
+       below 2^8, message counts below 256.
+     - Line heads, verdicts, link state, full and empty flags, enable and hold are free in every
+       cycle. The model shows numbers one at a time from the expected number (or from the first
+       number after a gap) and ends a packet whole or cut. Host loads of the expected number are
+       left out.
+     - An accepted packet always brings a new number. A packet is accepted with a gap only above
+       the expected number and without one only at or below it. Numbers are shown in increasing
+       order, so none is shown twice or after its gap, and the expected number never moves back.
+     - unbounded
+   * - ``feed_arb_bmc``
+     - ``dzh_feed_arb``, ``dzh_feed_intake`` and ``dzh_feed_walk`` as in ``dzh_feed``. Sequence
+       numbers below 2^8, at most three messages per packet, no field descriptors.
+     - As above, with the template entry and ``msg.stall`` free.
+     - Every message shown and every gap event starts at or above the first number not yet
+       delivered or declared a gap, and a gap is never empty.
+     - 10 cycles
+   * - ``ord_seq_small``, ``ord_seq_large``
+     - ``dzh_ord_port`` with two (small build) or eight (large build) sessions, and the session
+       send pointers loaded from its allocation and return outputs as ``dzh_ord_sess`` loads them.
+     - Session frames and orders name existing sessions. pcs_tx ends each started frame once.
+       Templates, queue heads, verdicts and host frames are otherwise free. No table write, no
+       second order port.
+     - An allocation begins where the last committed frame of its session ended and covers exactly
+       the frame's bytes, a return after an abort gives back exactly that range, and only an
+       aborting frame returns.
+     - unbounded
+   * - ``recq_rej``, ``recq_evt``, ``recq_evt_small``
+     - ``dzh_host_recq`` at the sizes of the reject queue (4 writers, 4 beats, 16 records) and of
+       the event queue (3 or 2 writers, 2 beats, 16 records).
+     - Records written never exceed the room. The newest record is rewritten only while at least
+       two records wait and fewer records than banks are written in that cycle. The queue never
+       looks at record contents, so only 4 bits of each beat are free.
+     - A tracked record, chosen among all records written, leaves whole, unchanged and in its turn.
+       No beat leaves without a record in the queue.
+     - unbounded
+   * - ``book_wb_prove``
+     - ``dzh_book`` of the small build, with RAM read data free in every cycle.
+     - Messages, CSR and table requests are free, except that no key lands in the second cycle
+       after a cycle with ``msg.stall`` high.
+     - Every push into a bank write buffer finds a free entry.
+     - unbounded
+   * - ``rx_fifo_prove``
+     - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
+     - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
+       the other in between. Each reset changes only at its own clock. The writer follows the
+       write rule of ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
+     - While both sides run, the pointers never hold more than FIFO_DEPTH entries, the reader never
+       sees more than were written or takes more than it sees, a tracked entry is read unchanged,
+       and an entry is offered to the reader by the second core clock rise after its write.
+     - unbounded
+
+Results
+~~~~~~~
+
+The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
+took 2 min 51 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
+8 steps of the global clock in the RX FIFO attempt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 14 18 18
+
+   * - Proof
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``book_wb_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - UNKNOWN, known issue
+     - 65 s
+   * - ``feed_arb_bmc``
+     - smtbmc bitwuzla
+     - 10 cycles
+     - PASS
+     - 72 s
+   * - ``feed_arb_model_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 7 s
+   * - ``ord_seq_large``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 25 s
+   * - ``ord_seq_small``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 10 s
+   * - ``recq_evt``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 17 s
+   * - ``recq_evt_small``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 10 s
+   * - ``recq_rej``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 39 s
+   * - ``rx_fifo_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - UNKNOWN, known issue
+     - 50 s
+
+Two proofs do not close and are listed in ``dv/lists/formal.known``. In ``book_wb_prove`` the
+induction step fails because the count that the stall rule keeps (entries in use, pushes known for
+the bank, keys whose bank is not known yet) can exceed eight when a host state write is granted at
+four entries while keys are in flight. Whether the copies always drain enough between pushes to
+prevent an overflow is not proven, and no bounded run reaches that state either, because the
+RAM sweep after reset takes longer than any depth that finishes. In ``rx_fifo_prove`` the pointer
+chain invariants of the harness hold while both sides run but do not yet cover a reset of one side
+while the other still writes or reads, and a bounded run cannot reach a running session because
+the restart handshake takes about 14 write clock cycles. No formal proof covers the risk write
+buffers. They have no guard of their own and stay within bounds only because the book holds the
+feed, so a proof would need the book, dzh_trig and dzh_risk together.
+
+Design review rows
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Proof
+   * - 1, sequence contiguity across orders, host frames and aborts
+     - ``ord_seq_small``, ``ord_seq_large``
+   * - 6, A/B arbitration, and 12, 17, 18 and 19 as far as acceptance goes
+     - ``feed_arb_model_prove`` (unbounded), ``feed_arb_bmc`` (10 cycles)
+   * - 10, host queues
+     - ``recq_rej``, ``recq_evt``, ``recq_evt_small``. The order log, the slow-path queues and the
+       event merge logic of ``dzh_host_evt`` are not covered.
+   * - 14, book write buffer
+     - ``book_wb_prove``, undecided
+   * - 3 and 16, RX clock-crossing FIFO
+     - ``rx_fifo_prove``, undecided
+
+Simulation forms
+~~~~~~~~~~~~~~~~
+
+Yosys takes only immediate assertions and single-expression clocked assertions, so each property is
+also written as a concurrent assertion in the bound checker of its unit, which runs in the unit
+tests with ``--assert``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Properties
+   * - ``dzh_feed_chk``
+     - ``a_gap_above_mark`` and ``a_message_above_mark``: gap events and delivered messages start
+       at or above the first number not yet delivered or declared a gap.
+   * - ``dzh_host_chk``
+     - The writer contract of the event and reject queues, and a count of records written against
+       the records held in each queue.
+   * - ``dzh_pcs_rx_chk``
+     - ``a_held_range``, ``a_avail_held`` and ``a_sync_delay``: the pointer distance stays within
+       FIFO_DEPTH, the reader sees no more than was written, and the synchronized write pointer
+       is never older than the write pointer two core clock cycles earlier.
+   * - ``dzh_book_chk``, ``dzh_risk_chk``
+     - The existing write buffer assertions (``a_push_has_room`` and the overflow flag).
+   * - ``dzh_ord_chk``
+     - No new assertion.
+
 Planted test bugs
 -----------------
 

@@ -65,14 +65,14 @@ module dzh_rx_fifo_proof
     core_started <= 1'b1;
   end
 
+  // Power-up resets overlap, so each domain is held in reset until both clocks have risen.
   always_comb begin
-    if (!rx_started) begin
+    if (!rx_started || !core_started) begin
       assume (rx_rst);
-    end
-    if (!core_started) begin
       assume (rst);
     end
   end
+
 
   always_ff @(posedge global_clock) begin
     if (!rx_rise) begin
@@ -194,6 +194,15 @@ module dzh_rx_fifo_proof
   end
 
   // induction strengthening, pointer chain of one session
+  always_comb begin
+    if (core_started && !rx_started) begin
+      assert (!u_fifo.read_active);
+    end
+    if (rx_started && !core_started) begin
+      assert (!u_fifo.write_active && u_fifo.write_state == 2'd0);
+    end
+  end
+
   logic [FIFO_PW-1:0] write_seen0;
   logic [FIFO_PW-1:0] write_seen1;
   logic [FIFO_PW-1:0] read_seen0;
@@ -209,6 +218,13 @@ module dzh_rx_fifo_proof
   end
 
   always_comb begin
+    if (rx_started) begin
+      assert (u_fifo.write_state != 2'd3);
+      assert (u_fifo.write_active == (u_fifo.write_state == 2'd2));
+    end
+    if (core_started) begin
+      assert (u_fifo.read_gray == bin_to_gray(u_fifo.read_gray_bin));
+    end
     if (rx_started && core_started) begin
       assert (u_fifo.read_gray == bin_to_gray(u_fifo.read_gray_bin));
       if (u_fifo.write_state != 2'd0) begin

@@ -2,7 +2,8 @@ module dzh_host_chk
   import dzh_pkg::*;
 #(
     parameter int LOG_ROWS = 64,
-    parameter int LOG_OUT_DEPTH = 8
+    parameter int LOG_OUT_DEPTH = 8,
+    parameter int QUEUE_DEPTH = 16
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -42,7 +43,18 @@ module dzh_host_chk
     input logic                                tbl_expired,
     input logic                                log_row_write,
     input logic      [     $clog2(LOG_ROWS):0] log_rows_used,
-    input logic      [$clog2(LOG_OUT_DEPTH):0] log_out_count
+    input logic      [$clog2(LOG_OUT_DEPTH):0] log_out_count,
+    input logic      [                    2:0] evt_write_count,
+    input logic                                evt_tail_write,
+    input logic      [  $clog2(QUEUE_DEPTH):0] evt_used,
+    input logic                                evt_fetched,
+    input logic                                evt_out_valid,
+    input logic                                evt_sent,
+    input logic      [                    2:0] rej_write_count,
+    input logic      [  $clog2(QUEUE_DEPTH):0] rej_used,
+    input logic                                rej_fetched,
+    input logic                                rej_out_valid,
+    input logic                                rej_sent
 );
 
   // read by the testbench, because a failed assertion need not stop the run
@@ -176,6 +188,58 @@ module dzh_host_chk
   else begin
     failures++;
     $error("log output queue overflow");
+  end
+
+  // record queues keep the writer contract of the formal proof
+  localparam int EVT_BANKS = 2 ** $clog2(NUM_VENUES + 1);
+
+  assert property (@(posedge clk) disable iff (rst)
+      int'(evt_write_count) + int'(evt_used) <= QUEUE_DEPTH)
+  else begin
+    failures++;
+    $error("event queue written beyond its room");
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      evt_tail_write |-> evt_used >= 2 && int'(evt_write_count) < EVT_BANKS)
+  else begin
+    failures++;
+    $error("event queue tail rewritten outside the queue");
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      int'(rej_write_count) + int'(rej_used) <= QUEUE_DEPTH)
+  else begin
+    failures++;
+    $error("reject queue written beyond its room");
+  end
+
+  // every record written leaves once
+  int unsigned evt_inflight;
+  int unsigned rej_inflight;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      evt_inflight <= 0;
+      rej_inflight <= 0;
+    end else begin
+      evt_inflight <= evt_inflight + int'(evt_write_count) - int'(evt_sent);
+      rej_inflight <= rej_inflight + int'(rej_write_count) - int'(rej_sent);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      evt_inflight == int'(evt_used) + int'(evt_fetched) + int'(evt_out_valid))
+  else begin
+    failures++;
+    $error("event queue lost or repeated a record");
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      rej_inflight == int'(rej_used) + int'(rej_fetched) + int'(rej_out_valid))
+  else begin
+    failures++;
+    $error("reject queue lost or repeated a record");
   end
 
 endmodule

@@ -14,7 +14,9 @@ module dzh_pcs_rx_chk
     input logic                         read_ok,
     input logic           [FIFO_PW-1:0] avail,
     input logic           [        1:0] take,
-    input dzh_line_beat_t               beat
+    input dzh_line_beat_t               beat,
+    input logic           [FIFO_PW-1:0] write_bin,
+    input logic           [FIFO_PW-1:0] read_bin
 );
 
   logic open;
@@ -87,5 +89,25 @@ module dzh_pcs_rx_chk
 
   a_error_inside_frame :
   assert property (@(posedge clk) disable iff (rst) beat.valid && beat.error |-> open || beat.start);
+
+  // pointer distance and synchronizer delay, as proven on the formal model
+  logic [FIFO_PW-1:0] held;
+  logic [FIFO_PW-1:0] seen;
+
+  assign held = write_bin - read_bin;
+  assign seen = avail + read_bin;
+
+  a_held_range :
+  assert property (@(posedge clk) disable iff (rst) read_ok |-> held <= FIFO_PW'(FIFO_DEPTH));
+
+  a_avail_held :
+  assert property (@(posedge clk) disable iff (rst) read_ok |-> avail <= held);
+
+  a_sync_delay :
+  assert property (@(posedge clk) disable iff (rst) read_ok && $past(
+      read_ok, 2
+  ) |-> FIFO_PW'(write_bin - seen) <= FIFO_PW'(FIFO_DEPTH) && FIFO_PW'(seen - $past(
+      write_bin, 2
+  )) <= FIFO_PW'(FIFO_DEPTH));
 
 endmodule

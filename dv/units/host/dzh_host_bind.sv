@@ -37,7 +37,18 @@ bind dzh_host dzh_host_chk u_chk (
     .tbl_expired      (u_tbl.expired),
     .log_row_write    (u_log.row_write),
     .log_rows_used    (u_log.rows_used),
-    .log_out_count    (u_log.out_count)
+    .log_out_count    (u_log.out_count),
+    .evt_write_count  (3'(u_evt.write_count)),
+    .evt_tail_write   (u_evt.merge),
+    .evt_used         (u_evt.used),
+    .evt_fetched      (u_evt.u_queue.fetched),
+    .evt_out_valid    (u_evt.u_queue.out_valid),
+    .evt_sent         (m_axis_event_tvalid && m_axis_event_tready && m_axis_event_tlast),
+    .rej_write_count  (3'(u_rej.write_count)),
+    .rej_used         (u_rej.used),
+    .rej_fetched      (u_rej.u_queue.fetched),
+    .rej_out_valid    (u_rej.u_queue.out_valid),
+    .rej_sent         (m_axis_reject_tvalid && m_axis_reject_tready && m_axis_reject_tlast)
 );
 
 bind dzh_host_slow_port dzh_host_slow_chk #(

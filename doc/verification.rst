@@ -315,6 +315,31 @@ the restart handshake takes about 14 write clock cycles. No formal proof covers 
 buffers. They have no guard of their own and stay within bounds only because the book holds the
 feed, so a proof would need the book, dzh_trig and dzh_risk together.
 
+Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
+passed. The basecase depths are short, so three of them ended in a failed induction step rather
+than a counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault
+     - Proof
+     - Result
+   * - ``dzh_feed_arb``: a packet ending exactly at the expected number is no longer a duplicate
+     - ``feed_arb_model_prove``
+     - UNKNOWN (induction step fails). ``feed_arb_bmc`` passes, because such a packet shows no
+       number.
+   * - ``dzh_feed_arb``: a packet starting at the expected number counts as a gap
+     - ``feed_arb_bmc``
+     - FAIL at step 4, an empty gap
+   * - ``dzh_ord_port``: the returned sequence number is one too high
+     - ``ord_seq_small``
+     - UNKNOWN (induction step fails)
+   * - ``dzh_host_recq``: the tail rewrite goes to the record before the newest
+     - ``recq_evt``
+     - UNKNOWN (induction step fails)
+
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
@@ -362,7 +387,8 @@ tests with ``--assert``.
    * - ``dzh_book_chk``, ``dzh_risk_chk``
      - The existing write buffer assertions (``a_push_has_room`` and the overflow flag).
    * - ``dzh_ord_chk``
-     - No new assertion.
+     - ``a_alloc_covers_frame`` and ``a_return_whole_range``: an allocation covers exactly its
+       frame, and a return after an abort gives back exactly the range of the frame in flight.
 
 Planted test bugs
 -----------------

@@ -1,16 +1,23 @@
 module dzh_ord_chk
   import dzh_pkg::*;
 (
-    input logic         clk,
-    input logic         rst,
-    input dzh_tx_beat_t tx_beat,
-    input logic         tx_ready,
-    input logic         tx_end_commit,
-    input logic         count_frame,
-    input logic         alloc_valid,
-    input logic         pop_valid,
-    input logic         bypass_valid,
-    input logic         hold_overflow
+    input logic                clk,
+    input logic                rst,
+    input dzh_tx_beat_t        tx_beat,
+    input logic                tx_ready,
+    input logic                tx_end_commit,
+    input logic                count_frame,
+    input logic                alloc_valid,
+    input logic                pop_valid,
+    input logic                bypass_valid,
+    input logic                hold_overflow,
+    input logic                start_alloc,
+    input logic         [31:0] start_seq,
+    input logic         [15:0] start_bytes,
+    input logic         [31:0] alloc_seq,
+    input logic                return_valid,
+    input logic         [31:0] return_seq,
+    input logic                tx_end_aborted
 );
 
   logic in_frame;
@@ -72,5 +79,28 @@ module dzh_ord_chk
 
   no_hold_overflow :
   assert property (@(posedge clk) disable iff (rst) !hold_overflow);
+
+  // an allocation covers exactly its frame, and an abort returns exactly that range
+  logic        flight_alloc;
+  logic [31:0] flight_seq;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flight_alloc <= 1'b0;
+    end else if (start_alloc) begin
+      flight_alloc <= 1'b1;
+      flight_seq   <= start_seq;
+    end else if (tx_end_commit) begin
+      flight_alloc <= 1'b0;
+    end
+  end
+
+  a_alloc_covers_frame :
+  assert property (@(posedge clk) disable iff (rst)
+      start_alloc |-> alloc_valid && alloc_seq == start_seq + 32'(start_bytes));
+
+  a_return_whole_range :
+  assert property (@(posedge clk) disable iff (rst)
+      return_valid |-> flight_alloc && tx_end_commit && tx_end_aborted && return_seq == flight_seq);
 
 endmodule

@@ -225,6 +225,11 @@ printed with its result. Work directories are written to ``build/formal``.
      - A tracked record, chosen among all records written, leaves whole, unchanged and in its turn.
        No beat leaves without a record in the queue.
      - unbounded
+   * - ``host_writers_small``, ``host_writers_large``
+     - ``dzh_host_evt`` and ``dzh_host_rej`` of each build, with 16 records per queue.
+     - Events, rejects and the AXI4-Stream ready inputs are free.
+     - Both writers keep the contract that the ``recq`` proofs assume.
+     - unbounded
    * - ``book_wb_prove``
      - ``dzh_book`` of the small build, with RAM read data free in every cycle.
      - Messages, CSR and table requests are free, except that no key lands in the second cycle
@@ -245,7 +250,7 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took 2 min 51 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
+took 2 min 51 s in all, and a separate run of the two ``host_writers`` proofs, added after it. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
 8 steps of the global clock in the RX FIFO attempt.
 
 .. list-table::
@@ -272,6 +277,16 @@ took 2 min 51 s in all. The k-induction proofs use an induction depth of 3 or 4 
      - unbounded
      - PASS
      - 7 s
+   * - ``host_writers_large``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 10 s
+   * - ``host_writers_small``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 8 s
    * - ``ord_seq_large``
      - smtbmc bitwuzla
      - unbounded
@@ -354,7 +369,8 @@ Design review rows
    * - 6, A/B arbitration, and 12, 17, 18 and 19 as far as acceptance goes
      - ``feed_arb_model_prove`` (unbounded), ``feed_arb_bmc`` (10 cycles)
    * - 10, host queues
-     - ``recq_rej``, ``recq_evt``, ``recq_evt_small``. The order log, the slow-path queues and the
+     - ``recq_rej``, ``recq_evt``, ``recq_evt_small``, ``host_writers_small``,
+       ``host_writers_large``. The order log, the slow-path queues and the
        event merge logic of ``dzh_host_evt`` are not covered.
    * - 14, book write buffer
      - ``book_wb_prove``, undecided

@@ -5,8 +5,8 @@ module dzh_rx_fifo_proof
     (* gclk *) input logic global_clock,
     input logic            rx_tick,
     input logic            core_tick,
-    input logic            rx_rst,
-    input logic            rst,
+    input logic            rx_rst_request,
+    input logic            rst_request,
     input logic            write_want,
     input entry_t          write_entry,
     input logic            track
@@ -53,34 +53,21 @@ module dzh_rx_fifo_proof
     end
   end
 
-  // both domains start in reset, and resets change only at their own clock
+  // Each reset is a flop of its own domain. Power-up resets overlap, so both domains stay in
+  // reset until both clocks have risen.
   logic rx_started = 1'b0;
   logic core_started = 1'b0;
+  logic rx_rst = 1'b1;
+  logic rst = 1'b1;
 
   always_ff @(posedge rx_clk) begin
     rx_started <= 1'b1;
+    rx_rst <= rx_rst_request || !(rx_started && core_started);
   end
 
   always_ff @(posedge clk) begin
     core_started <= 1'b1;
-  end
-
-  // Power-up resets overlap, so each domain is held in reset until both clocks have risen.
-  always_comb begin
-    if (!rx_started || !core_started) begin
-      assume (rx_rst);
-      assume (rst);
-    end
-  end
-
-
-  always_ff @(posedge global_clock) begin
-    if (!rx_rise) begin
-      assume (rx_rst == $past(rx_rst));
-    end
-    if (!core_rise) begin
-      assume (rst == $past(rst));
-    end
+    rst <= rst_request || !(rx_started && core_started);
   end
 
   // the write decision of dzh_pcs_rx_decode, without its idle rule that only holds writes back
@@ -195,6 +182,9 @@ module dzh_rx_fifo_proof
 
   // induction strengthening, pointer chain of one session
   always_comb begin
+    if (!(rx_started && core_started)) begin
+      assert (rx_rst && rst);
+    end
     if (core_started && !rx_started) begin
       assert (!u_fifo.read_active);
     end
@@ -219,6 +209,20 @@ module dzh_rx_fifo_proof
 
   always_comb begin
     if (rx_started) begin
+      if (u_fifo.write_state == 2'd1) begin
+        assert (u_fifo.write_bin == '0);
+      end
+    end
+    if (rx_started && core_started) begin
+      // the restart handshake leaves the reader stopped at zero before the writer waits for it
+      if (u_fifo.write_state == 2'd1) begin
+        assert (!read_ok && u_fifo.read_gray == '0 && read_seen0 == '0 && read_seen1 == '0);
+        assert (!u_fifo.write_active_core && !u_fifo.u_sync_write.stage[0][FIFO_PW]);
+      end
+      if (u_fifo.write_state == 2'd0 && u_fifo.write_timer >= 3'd5) begin
+        assert (!read_ok && !u_fifo.write_active_core);
+        assert (!u_fifo.u_sync_write.stage[0][FIFO_PW]);
+      end
       assert (u_fifo.write_state != 2'd3);
       assert (u_fifo.write_active == (u_fifo.write_state == 2'd2));
     end

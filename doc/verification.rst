@@ -239,7 +239,8 @@ printed with its result. Work directories are written to ``build/formal``.
    * - ``rx_fifo_prove``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
      - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
-       the other in between. Each reset changes only at its own clock. The writer follows the
+       the other in between. Each reset is a flop of its own domain, and both stay asserted
+       until both clocks have risen once. The writer follows the
        write rule of ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
      - While both sides run, the pointers never hold more than FIFO_DEPTH entries, the reader never
        sees more than were written or takes more than it sees, a tracked entry is read unchanged,

@@ -320,14 +320,15 @@ took 2 min 51 s in all, and a separate run of the two ``host_writers`` proofs, a
      - 50 s
 
 Two proofs do not close and are listed in ``dv/lists/formal.known``. In ``book_wb_prove`` the
-induction step fails because the count that the stall rule keeps (entries in use, pushes known for
-the bank, keys whose bank is not known yet) can exceed eight when a host state write is granted at
-four entries while keys are in flight. Whether the copies always drain enough between pushes to
-prevent an overflow is not proven, and no bounded run reaches that state either, because the
-RAM sweep after reset takes longer than any depth that finishes. In ``rx_fifo_prove`` the pointer
-chain invariants of the harness hold while both sides run but do not yet cover a reset of one side
-while the other still writes or reads, and a bounded run cannot reach a running session because
-the restart handshake takes about 14 write clock cycles. No formal proof covers the risk write
+induction step fails. In its counterexample a host state write is granted at four entries of a bank
+while keys are in flight, so the count that the stall rule keeps (entries in use, pushes known for
+the bank, keys whose bank is not known yet) reaches nine. Whether that state is reachable, and
+whether the copies always drain enough between pushes to prevent an overflow, is not proven. No
+bounded run reaches it either, because the RAM sweep after reset takes longer than any depth that
+finishes. In ``rx_fifo_prove`` the induction step fails on states around a restart of one side
+while the other still writes or reads, which the harness invariants do not yet describe, and a
+bounded run cannot reach a running session because the restart handshake takes at least 12 write
+clock cycles. No formal proof covers the risk write
 buffers. They have no guard of their own and stay within bounds only because the book holds the
 feed, so a proof would need the book, dzh_trig and dzh_risk together.
 

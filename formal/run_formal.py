@@ -7,6 +7,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -89,14 +90,18 @@ def run(proof, out, timeout):
     if proof.task:
         command.append(proof.task)
     start = time.monotonic()
+    # sby leaves its solvers behind when only it is killed, so the whole group is ended
+    process = subprocess.Popen(command, cwd=FORMAL, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True, timeout=timeout)
-        text = result.stdout + result.stderr
+        text, _ = process.communicate(timeout=timeout)
         match = re.search(r"DONE \((\w+), rc=\d+\)", text)
         status = match.group(1) if match else "ERROR"
-        if status == "PASS" and result.returncode != 0:
+        if status == "PASS" and process.returncode != 0:
             status = "ERROR"
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         status = "TIMEOUT"
     return proof, status, time.monotonic() - start
 

@@ -10,8 +10,8 @@ module dzh_feed_chk
     input logic            [SEQ_W-1:0] expected_value,
     input logic                        flush_collision,
     input logic                        verdict_lost,
-    input logic            [       1:0] payload_overlap,
-    input logic            [       1:0] record_starved
+    input logic            [      1:0] payload_overlap,
+    input logic            [      1:0] record_starved
 );
 
   // one start and one key per cycle
@@ -85,5 +85,31 @@ module dzh_feed_chk
       end
     end
   end
+
+  // numbers leave in increasing order and never after their own gap
+  logic [SEQ_W-1:0] mark;
+  logic [SEQ_W-1:0] mark_after_gap;
+
+  assign mark_after_gap = gap_d2.valid ? gap_d2.first_seq + SEQ_W'(gap_d2.count) : mark;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mark <= '0;
+    end else if (load_d2) begin
+      mark <= value_d2;
+    end else if (msg[1].valid) begin
+      mark <= msg[1].seq + 1'b1;
+    end else begin
+      mark <= mark_after_gap;
+    end
+  end
+
+  a_gap_above_mark :
+  assert property (@(posedge clk) disable iff (rst)
+      gap_d2.valid && !load_d2 |-> gap_d2.first_seq >= mark && gap_d2.count != '0);
+
+  a_message_above_mark :
+  assert property (@(posedge clk) disable iff (rst)
+      msg[1].valid && !load_d2 |-> msg[1].seq >= mark_after_gap);
 
 endmodule

@@ -251,7 +251,7 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took 2 min 51 s in all, and a separate run of the two ``host_writers`` proofs, added after it. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
+took 1 min 21 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
 8 steps of the global clock in the RX FIFO attempt.
 
 .. list-table::
@@ -267,57 +267,57 @@ took 2 min 51 s in all, and a separate run of the two ``host_writers`` proofs, a
      - smtbmc bitwuzla
      - unbounded
      - UNKNOWN, known issue
-     - 65 s
+     - 27 s
    * - ``feed_arb_bmc``
      - smtbmc bitwuzla
      - 10 cycles
      - PASS
-     - 72 s
+     - 29 s
    * - ``feed_arb_model_prove``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 7 s
+     - 3 s
    * - ``host_writers_large``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 10 s
+     - 4 s
    * - ``host_writers_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 8 s
+     - 3 s
    * - ``ord_seq_large``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 25 s
+     - 9 s
    * - ``ord_seq_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 10 s
+     - 5 s
    * - ``recq_evt``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 17 s
+     - 6 s
    * - ``recq_evt_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 10 s
+     - 4 s
    * - ``recq_rej``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 39 s
+     - 14 s
    * - ``rx_fifo_prove``
      - smtbmc bitwuzla
      - unbounded
      - UNKNOWN, known issue
-     - 50 s
+     - 30 s
 
 Two proofs do not close and are listed in ``dv/lists/formal.known``. In ``book_wb_prove`` the
 induction step fails. In its counterexample a host state write is granted at four entries of a bank

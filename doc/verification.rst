@@ -251,8 +251,8 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took 1 min 21 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles in the book attempt and
-8 steps of the global clock in the RX FIFO attempt.
+took 1 min 21 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
+in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
 
 .. list-table::
    :header-rows: 1

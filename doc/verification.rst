@@ -230,6 +230,13 @@ printed with its result. Work directories are written to ``build/formal``.
      - Events, rejects and the AXI4-Stream ready inputs are free.
      - Both writers keep the contract that the ``recq`` proofs assume.
      - unbounded
+   * - ``host_slow_prove``
+     - ``dzh_host_slow_port`` with 64 rows and 4 frames.
+     - Frame beats, verdicts and host reads are free. The host finishes only a frame it was
+       offered.
+     - The row write queue never holds more than two rows, and rows and frames stay within their
+       capacity.
+     - unbounded
    * - ``book_wb_prove``
      - ``dzh_book`` of the small build, with RAM read data free in every cycle.
      - Messages, CSR and table requests are free, except that no key lands in the second cycle
@@ -251,7 +258,7 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took 1 min 21 s in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
+took 1 min 21 s in all, and a later run of ``host_slow_prove`` alone. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
 in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
 
 .. list-table::
@@ -288,6 +295,11 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - unbounded
      - PASS
      - 3 s
+   * - ``host_slow_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - UNKNOWN, known issue
+     - 4 s
    * - ``ord_seq_large``
      - smtbmc bitwuzla
      - unbounded
@@ -319,7 +331,9 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - UNKNOWN, known issue
      - 30 s
 
-Two proofs do not close and are listed in ``dv/lists/formal.known``. In ``book_wb_prove`` the
+Three proofs do not close and are listed in ``dv/lists/formal.known``. In ``host_slow_prove`` the
+harness has no invariant yet that ties the rows in use to the lengths of the frames queued for the
+host, so the induction step fails on the row count. In ``book_wb_prove`` the
 induction step fails. In its counterexample a host state write is granted at four entries of a bank
 while keys are in flight, so the count that the stall rule keeps (entries in use, pushes known for
 the bank, keys whose bank is not known yet) reaches nine. Whether that state is reachable, and
@@ -372,8 +386,8 @@ Design review rows
      - ``feed_arb_model_prove`` (unbounded), ``feed_arb_bmc`` (10 cycles)
    * - 10, host queues
      - ``recq_rej``, ``recq_evt``, ``recq_evt_small``, ``host_writers_small``,
-       ``host_writers_large``. The order log, the slow-path queues and the
-       event merge logic of ``dzh_host_evt`` are not covered.
+       ``host_writers_large``, and ``host_slow_prove`` (undecided). The order log and the event
+       merge logic of ``dzh_host_evt`` are not covered.
    * - 14, book write buffer
      - ``book_wb_prove``, undecided
    * - 3 and 16, RX clock-crossing FIFO

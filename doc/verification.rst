@@ -333,18 +333,18 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
 
 Three proofs do not close and are listed in ``dv/lists/formal.known``. In ``host_slow_prove`` the
 harness has no invariant yet that ties the rows in use to the lengths of the frames queued for the
-host, so the induction step fails on the row count. In ``book_wb_prove`` the
-induction step fails. In its counterexample a host state write is granted at four entries of a bank
-while keys are in flight, so the count that the stall rule keeps (entries in use, pushes known for
-the bank, keys whose bank is not known yet) reaches nine. Whether that state is reachable, and
-whether the copies always drain enough between pushes to prevent an overflow, is not proven. No
-bounded run reaches it either, because the RAM sweep after reset takes longer than any depth that
-finishes. In ``rx_fifo_prove`` the induction step fails on states around a restart of one side
-while the other still writes or reads, which the harness invariants do not yet describe, and a
-bounded run cannot reach a running session because the restart handshake takes at least 12 write
-clock cycles. No formal proof covers the risk write
-buffers. They have no guard of their own and stay within bounds only because the book holds the
-feed, so a proof would need the book, dzh_trig and dzh_risk together.
+host, so the induction step fails on the row count. In ``book_wb_prove`` the induction step fails.
+In its counterexample a host state write is granted at four entries of a bank while keys are in
+flight, so the count that the stall rule keeps (entries in use, pushes known for the bank, keys
+whose bank is not known yet) reaches nine. Whether that state is reachable, and whether the copies
+always drain enough between pushes to prevent an overflow, is not proven. No bounded run reaches it
+either, because the RAM sweep after reset takes longer than any depth that finishes. In
+``rx_fifo_prove`` the induction step fails on states around a restart of one side while the other
+still writes or reads, which the harness invariants do not yet describe, and a bounded run cannot
+reach a running session because the restart handshake takes at least 12 write clock cycles. No
+formal proof covers the risk write buffers. They have no guard of their own and stay within bounds
+only because the book holds the feed, so a proof would need the book, dzh_trig and dzh_risk
+together.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather

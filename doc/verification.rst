@@ -334,7 +334,7 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
 Three proofs do not close and are listed in ``dv/lists/formal.known``. In ``host_slow_prove`` the
 harness has no invariant yet that ties the rows in use to the lengths of the frames queued for the
 host, so the induction step fails on the row count. In ``book_wb_prove`` the induction step fails.
-In its counterexample a host state write is granted at four entries of a bank while keys are in
+In its counterexample a host state write is granted while a bank holds three entries and keys are in
 flight, so the count that the stall rule keeps (entries in use, pushes known for the bank, keys
 whose bank is not known yet) reaches nine. Whether that state is reachable, and whether the copies
 always drain enough between pushes to prevent an overflow, is not proven. No bounded run reaches it

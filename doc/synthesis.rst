@@ -23,17 +23,21 @@ Running
      - One instance of the unit (for example ``make synth-parse``), with its report in
        ``build/syn/report_<unit>.md``.
    * - ``make pnr``
-     - The OpenROAD flow on the small build, from ``syn/config.mk`` and
-       ``syn/constraints.sdc``, with results in ``build/pnr``. ``PNR_BUILD=large`` selects the
-       large build and ``PNR_TARGET`` a stage of the flow (``synth``, ``floorplan``, ``place``,
-       ``cts``, ``route``, ``finish``). ``PNR_UNIT`` selects one unit instance of the large
-       build by its netlist name without the ``dzh_t2t_`` prefix (for example
-       ``PNR_UNIT=u_ts_unit``). A unit has interface ports, so its layout starts from the
-       netlist that ``make synth`` wrote for it. It is not part of CI.
+     - The OpenROAD flow from ``syn/config.mk`` and ``syn/constraints.sdc``, with results in
+       ``build/pnr``. ``PNR_UNIT`` selects one unit instance by its netlist name without the
+       ``dzh_t2t_`` prefix (for example ``PNR_UNIT=u_ts_unit``), ``PNR_BUILD`` the build
+       (``large`` by default, or ``small``), ``PNR_TARGET`` a stage of the flow (``synth``,
+       ``floorplan``, ``place``, ``cts``, ``route``, ``finish``) and ``NUM_CORES`` the threads
+       (4 by default). It is not part of CI.
+   * - ``make pnr-report``
+     - The sign-off table of every run under ``build/pnr`` (``scripts/pnr_report.py``).
+   * - ``make gate``
+     - Synthesis of the small build and its gate-level simulations. It is not part of CI.
 
 ``make synth`` exits with 0 when every path meets timing, 1 when a path fails, and 2 when a run
 did not complete or a report section is missing or cannot be parsed. A netlist that is newer than
 every RTL file and the synthesis script is timed again without being synthesized again.
+``syn/synth.py --build small`` synthesizes the small build into ``build/syn-small``.
 
 Flow
 ----
@@ -214,6 +218,90 @@ wrapper. The twelve host buffers would shrink only if merged into macros.
 Layout
 ------
 
-``make pnr`` has been run through ``floorplan`` on ``u_ts_unit`` only. Its floorplan timing
-report gave a worst setup slack of 2,006 ps, the same as ``make synth`` for that instance. The
-small build and the other units have not been through the layout flow.
+Each unit is laid out alone by the stock OpenROAD flow for ASAP7. A unit has interface ports, so
+its layout starts from the netlist that ``make synth`` wrote for the unit instance, or that
+``syn/synth.py --build small`` wrote for an instance of the small build. The flow places the
+design at 40% core utilisation with a placement density of 0.55, builds the clock tree, repairs
+setup and hold, and routes. Parasitics of the routed layout are extracted with
+the platform's OpenRCX rules before the final timing.
+
+The constraints are those of the synthesis run, with ``core_clk`` (the ``clk`` port of a unit)
+and every ``rx_clk`` at 3,103 ps and separate minimum and maximum delays on every port. The only
+timing exception is the asynchronous clock group of the receive clocks, whose reason is given in
+``syn/constraints.sdc``. Reset paths are timed in the layout.
+
+Sign-off
+~~~~~~~~
+
+A unit passes when it meets every row of the table below. After the flow's final report,
+``syn/pnr_final.tcl`` writes the figures to ``6_dzh_final.rpt`` in the unit's report folder, and
+``make pnr-report`` prints them for every run under ``build/pnr``, with the run time and peak
+memory summed and taken from the stage logs.
+
+.. list-table:: Sign-off criteria
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Criterion
+   * - Routing
+     - Every signal and clock net with two or more pins carries a routed wire.
+   * - DRC
+     - No violation is left in the detailed router's report (``5_route_drc.rpt``).
+   * - Setup
+     - Worst slack of at least 0 ps at the WC corner (SS) and the BC corner (FF).
+   * - Hold
+     - Worst slack of at least 0 ps at the WC and BC corners.
+   * - Clocks
+     - Every clock at 3,103 ps.
+
+``make pnr-report`` exits with 0 when every run passes, 1 when a run misses a criterion and 2
+when a run is not finished or a report, a section or a line of it cannot be read.
+
+Units over 40,000 cells are laid out at a reduced size, and the table says which size.
+
+Results
+~~~~~~~
+
+The table gives the runs that finished. Cells are the standard cells after layout, including
+the buffers, clock tree and hold cells that the flow adds, and excluding fill and tap cells.
+Run time is the sum of the stage times on a shared machine with 4 threads.
+
+.. list-table:: Layout of the units, extracted parasitics
+   :header-rows: 1
+   :widths: 14 10 8 8 6 8 8 8 8 5 8 9
+
+   * - Unit
+     - Instance
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Util. (%)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Run time (min)
+     - Peak memory (MB)
+   * - dzh_ts
+     - ``u_ts_unit``, large build
+     - 9,283
+     - 1,210.7
+     - 45.4
+     - 1,586.9
+     - 20.3
+     - 2,073.8
+     - 27.1
+     - 0
+     - 47.9
+     - 3,741
+
+Every net of these runs was routed. The runs were made by the following commands, each followed
+by ``make pnr-report``:
+
+* dzh_ts: ``make pnr PNR_UNIT=u_ts_unit``. Its final report was run again with
+  ``PNR_TARGET=do-6_report`` to write ``6_dzh_final.rpt``, and the run time includes that step.
+
+The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
+flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
+delay.

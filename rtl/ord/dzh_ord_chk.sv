@@ -84,19 +84,28 @@ module dzh_ord_chk
   // an allocation covers exactly its frame, and an abort returns exactly the range of the
   // oldest frame still waiting for end_commit
   logic [1:0][31:0] flight_seq;
+  logic [1:0]       flight_alloc;
   logic [1:0]       flight_count;
+  logic             flight_pop;
+  logic [1:0]       flight_slot;
+
+  assign flight_pop  = tx_end_commit && flight_count != '0;
+  assign flight_slot = flight_count - 2'(flight_pop);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       flight_count <= '0;
+      flight_alloc <= '0;
     end else begin
-      if (tx_end_commit && flight_count != '0) begin
-        flight_seq[0] <= flight_seq[1];
+      if (flight_pop) begin
+        flight_seq[0]   <= flight_seq[1];
+        flight_alloc[0] <= flight_alloc[1];
       end
-      if (start_alloc) begin
-        flight_seq[flight_count-2'(tx_end_commit && flight_count != '0)] <= start_seq;
+      if (count_frame) begin
+        flight_seq[flight_slot[0]]   <= start_seq;
+        flight_alloc[flight_slot[0]] <= start_alloc;
       end
-      flight_count <= flight_count + 2'(start_alloc) - 2'(tx_end_commit && flight_count != '0);
+      flight_count <= flight_count + 2'(count_frame) - 2'(flight_pop);
     end
   end
 
@@ -106,7 +115,7 @@ module dzh_ord_chk
 
   a_return_whole_range :
   assert property (@(posedge clk) disable iff (rst)
-      return_valid |-> flight_count != '0 && tx_end_commit && tx_end_aborted
+      return_valid |-> flight_count != '0 && flight_alloc[0] && tx_end_commit && tx_end_aborted
       && return_seq == flight_seq[0]);
 
 endmodule

@@ -206,7 +206,7 @@ module dzh_top_cov
   end
 
   // resets while a frame is on the wire of some RX port
-  logic [NUM_PORTS-1:0] rx_open;
+  bit [NUM_PORTS-1:0] rx_open;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     always @(posedge core_clk) rx_open[p] <= dzh_top_tb.g_port[p].u_rx.frame != null;

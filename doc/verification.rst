@@ -400,3 +400,53 @@ reference where nothing at the ports shows the case.
    * - ``reset_cg``
      - ``core_rst``, ``rx_rst`` of a feed port and ``rx_rst`` of an order port.
      - The rising edge of each reset while some RX BFM is inside a frame.
+
+Cost
+~~~~
+
+The cost of the instrumentation was measured with ``scripts/run_tests.py --jobs 2`` on a subset,
+with and without ``--coverage``, each a full build, while other jobs kept the
+8-core machine at a load of about 25. The figures are therefore rough, and CPU seconds (user and
+system, from ``/usr/bin/time``) are steadier than wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Subset
+     - Measure
+     - Without coverage
+     - With coverage
+   * - ``book.tests`` and ``trig.tests``, 19 tests on 2 builds
+     - CPU time
+     - 170 s
+     - 224 s
+   * - The same, builds
+     - Wall time
+     - 193 s
+     - 286 s
+   * - The same, test runs summed
+     - Wall time
+     - 29 s
+     - 25 s
+   * - Top-level testbench, small build
+     - Build wall time
+     - 518 s
+     - 558 s
+   * - ``top_main_path``
+     - Run wall time
+     - 3 s
+     - 7 s
+
+The coverage setup function of the top-level testbench has one line per coverage point, some
+25,000 in the large build. With that file at ``-O1`` the small build took 1,291 s of wall time, so
+``scripts/run_tests.py`` compiles any file whose setup function is longer than 2,000 lines at
+``-O0``, as it does for the long testbench functions. A full ``make test`` was not run with or
+without coverage, so its total CPU time is not known.
+
+Results
+~~~~~~~
+
+``make coverage`` has not been run on a complete ``make test``. The figures measured so far come
+from a few tests only, with ``scripts/coverage.py --partial``, which still fails, and they are not
+the coverage of the RTL.

@@ -305,3 +305,75 @@ by ``make pnr-report``:
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
 delay.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+Runs are made one at a time with 4 threads on a shared machine, where the 9,283 cells of dzh_ts
+took 47.9 minutes. The following units of the planned list have no finished run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 12 48
+
+   * - Unit
+     - Instance
+     - Cells
+     - State
+   * - dzh_parse
+     - ``g_port_0_u_parser``, large build
+     - 24,739
+     - Synthesized (777.3 ps slack before placement). Not started.
+   * - dzh_host
+     - ``u_host``, small build
+     - 91,776
+     - Over 40,000 cells in the small build as well. Its sizes come from ``dzh_pkg`` and from
+       fixed parameters of its submodules, so a smaller size needs a new build choice in the
+       RTL. Not started.
+   * - dzh_book
+     - ``g_venue_0_u_book_unit``, small build
+     - not measured
+     - Its synthesis did not finish in the session. Not started.
+
+The cell counts of this table are from synthesis, before the flow adds buffers.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` synthesizes the small build with ``syn/synth.py --build small``, joins the top-level
+netlist and the netlists of its unit instances into ``build/gate/dzh_t2t_small.v`` and simulates
+it twice. The netlist has no delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Simulator
+     - Test
+     - Passes when
+   * - Icarus Verilog 13
+     - ``dzh_gate_reset_tb``. Every flop and RAM word starts at X. ``core_rst`` is held for
+       32 core cycles and each ``rx_rst`` for 16 cycles of its receive clock, with every input
+       idle.
+     - In each of the 2,000 core cycles after reset, ``tx_word``, the valid, ready and response
+       signals of the AXI4-Lite port, ``s_axis_txi_tready`` and the ``tvalid`` of the four
+       master streams are known, and so is ``s_axil_rdata`` while ``s_axil_rvalid`` is
+       asserted.
+   * - Verilator
+     - ``gate_main_path`` of ``dv/gate/gate.tests``, the top-level testbench with
+       ``+test=main_path``.
+     - The test prints ``TEST PASSED``, as in ``make test``.
+
+The combinational cells are the TT Verilog models of the AO, OA, SIMPLE and INVBUF libraries in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Icarus takes the SEQ model of the same folder,
+whose primitives carry X. Verilator cannot read primitives, so ``DFFHQx4_ASAP7_75t_R``, the only
+flop that synthesis uses, has a plain model in ``dv/gate/dzh_asap7_seq.v``. The fakeram macros
+take the models in ``dv/gate/fakeram7_*.v``, because the platform's models are black boxes or
+drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the read data to hold.
+
+Neither simulation has run on the whole small build. Its synthesis
+(``syn/synth.py --build small --jobs 2``, the first step of ``make gate``) had finished
+``u_ts_unit`` (5,642 cells), ``u_host`` (91,776), ``g_venue_0_u_trig`` (57,613) and ``u_ord``
+(187,480) after 80 minutes on the shared machine, so the netlist was never joined. The
+cell models were checked on their own: the ``u_ts_unit`` netlist compiles with them in Icarus and
+passes Verilator lint, and the Icarus flop model starts at X and follows ``D`` at each clock.

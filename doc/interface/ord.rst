@@ -88,9 +88,9 @@ dzh_ord keeps the recent verdicts of each feed port in a table of 64 entries ind
 frame_id bits 5:0, each holding the full frame id and the verdict. An order taken from
 risk.order in cycle A with VSTATE_PENDING is stamped from the entry of its trigger frame when
 the entry holds trig_frame, and from a verdict of its trigger frame on rxinfo.verdict in cycle A
-itself. Sixty-four frames of a feed port last more than 500 cycles even at 25G, far longer than the
-path from a verdict to the queue write, so no verdict is lost between its broadcast and the queue
-write.
+itself. Sixty-four frames of a feed port last more than 500 cycles even at 25G, far longer than
+the path from a verdict to the queue write, so no verdict is lost between its broadcast and the
+queue write.
 
 After that, every verdict on rxinfo.verdict in a cycle V sets the state of every order still in
 VSTATE_PENDING whose (trig_port, trig_frame) equals its (port, frame_id), from cycle V + 1. This
@@ -214,17 +214,17 @@ end_commit cycle:
   VSTATE_PENDING in cycle T + D. Such a frame is counted in PENDING_ABORTS of the port. The
   release rule makes this impossible for a good trigger frame received within 100 ppm.
 
-pcs_tx samples tx.abort_req for whichever frame has its last FCS block waiting. When an abortable
-frame started behind a frame that can no longer be aborted, its request is therefore held back
-until the cycle after the end_commit of that earlier frame. Its own last FCS block comes at least
-eight blocks later, so the delay never costs an abort.
-
 pcs_tx aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V
 aborts a frame whose end_commit comes in V + 3 or later. An immediate order is never delayed by
 its trigger. If its bad verdict arrives while its frame is still being sent and in time, the
 frame is aborted (TXS_ABORTED). If the verdict comes later, or after the frame has ended, the
 frame goes out whole and the order is logged as TXS_UNCONFIRMED. Host frames are never aborted by
 dzh_ord, and neither is an order frame whose trigger state was VSTATE_GOOD in its start cycle.
+
+pcs_tx samples tx.abort_req for whichever frame has its last FCS block waiting. When an abortable
+frame started behind a frame that can no longer be aborted, its request is therefore held back
+until the cycle after the end_commit of that earlier frame. Its own last FCS block comes at least
+eight blocks later, so the delay never costs an abort.
 
 Frame contents
 ^^^^^^^^^^^^^^

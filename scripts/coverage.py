@@ -224,7 +224,9 @@ def report(lines, branches, bins, rules, excluded, tests, known_used):
             missed_branches[name].append(f"{number}:{comment}")
 
     text = ["# RTL coverage", ""]
-    text.append(f"Merged from {len(tests)} tests of `make test` on both builds. "
+    builds = sorted({t.build for t in tests})
+    text.append(f"Merged from {len(tests)} tests of `make test` on the {' and '.join(builds)} "
+                f"build{'s' if len(builds) > 1 else ''}. "
                 f"Target: {TARGET:.0f} % of lines and {TARGET:.0f} % of branches.")
     if known_used:
         text.append("")

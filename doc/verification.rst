@@ -399,7 +399,7 @@ reference where nothing at the ports shows the case.
      - The queue and log room of ``dzh_risk``.
    * - ``reset_cg``
      - ``core_rst``, ``rx_rst`` of a feed port and ``rx_rst`` of an order port.
-     - The rising edge of each reset while some RX BFM is inside a frame.
+     - The rising edge of each reset while some RX BFM sends a frame or has frames queued.
 
 Cost
 ~~~~

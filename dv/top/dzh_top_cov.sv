@@ -205,11 +205,13 @@ module dzh_top_cov
     end
   end
 
-  // resets while a frame is on the wire of some RX port
+  // resets while some RX BFM sends a frame or has frames queued
   bit [NUM_PORTS-1:0] rx_open;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    always @(posedge core_clk) rx_open[p] <= dzh_top_tb.g_port[p].u_rx.frame != null;
+    always @(posedge core_clk) begin
+      rx_open[p] <= dzh_top_tb.g_port[p].u_rx.frame != null || dzh_tb_pkg::rx_queue[p].size() != 0;
+    end
 
     always @(posedge rx_rst[p]) begin
       if (|rx_open) reset_cov.sample(p < NUM_FEED_PORTS ? RESET_FEED_PORT : RESET_ORDER_PORT);

@@ -2,14 +2,19 @@ module dzh_risk_chk
   import dzh_pkg::*;
   import dzh_risk_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst,
-    input dzh_decision_t [   MSG_SLOTS-1:0]      decisions[NUM_VENUES],
-    input dzh_order_t    [  RISK_LANES-1:0]      order,
-    input dzh_reject_t                           reject   [RISK_LANES],
-    input logic          [NUM_SESSIONS-1:0][2:0] room,
-    input logic          [       LOG_W-1:0]      log_room,
-    input logic                                  overflow [NUM_VENUES]
+    input logic                                     clk,
+    input logic                                     rst,
+    input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions     [NUM_VENUES],
+    input dzh_order_t       [  RISK_LANES-1:0]      order,
+    input dzh_reject_t                              reject        [RISK_LANES],
+    input logic             [NUM_SESSIONS-1:0][2:0] room,
+    input logic             [       LOG_W-1:0]      log_room,
+    input logic                                     overflow      [NUM_VENUES],
+    input dzh_prefetch_t                            pre           [NUM_VENUES],
+    input logic                                     host_pre_issue[NUM_VENUES],
+    input logic             [     INSTR_W-1:0]      host_pre_instr,
+    input risk_commit_bus_t                         commit        [NUM_VENUES],
+    input logic                                     init_done     [NUM_VENUES]
 );
 
   dzh_decision_t [RISK_LANES-1:0] lane_now;
@@ -78,6 +83,55 @@ module dzh_risk_chk
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
     a_write_buffer :
     assert property (@(posedge clk) disable iff (rst) !overflow[v]);
+  end
+
+  // Bank load as in the risk_wb proofs. Every prefetch counts as a read of its bank, misses
+  // included, so the bucket is never fuller than the one the bank sees.
+  localparam int BANK_TOKENS = 8;
+  localparam int BANK_TOKEN_W = 5;
+
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_load
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic [BANK_TOKEN_W-1:0] tokens;
+      logic [BANK_TOKEN_W-1:0] cost;
+      logic [BANK_TOKEN_W-1:0] refilled;
+      logic                    committed;
+
+      always_comb begin
+        cost = '0;
+        committed = 1'b0;
+        if (init_done[v]) begin
+          if (pre[v].valid) begin
+            cost = BANK_TOKEN_W'(int'(pre[v].instr[1:0]) == b);
+          end else if (host_pre_issue[v]) begin
+            cost = BANK_TOKEN_W'(int'(host_pre_instr[1:0]) == b);
+          end
+        end
+        for (int c = 0; c < COMMITS; c++) begin
+          if (commit[v][c].valid && int'(commit[v][c].instr[1:0]) == b) begin
+            cost = cost + 2;
+            committed = 1'b1;
+          end
+        end
+        refilled = tokens - cost + 2;
+        if (cost > tokens || refilled > BANK_TOKEN_W'(BANK_TOKENS)) begin
+          refilled = BANK_TOKEN_W'(BANK_TOKENS);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          tokens <= BANK_TOKEN_W'(BANK_TOKENS);
+        end else begin
+          tokens <= refilled;
+        end
+      end
+
+      a_bank_load :
+      assert property (@(posedge clk) disable iff (rst) cost <= tokens);
+      a_no_commit_in_sweep :
+      assert property (@(posedge clk) disable iff (rst) !init_done[v] |-> !committed);
+    end
   end
 
 endmodule

@@ -1,10 +1,15 @@
 bind dzh_risk dzh_risk_chk u_risk_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .decisions(dec.dec),
-    .order    (risk.order),
-    .reject   (hostq.reject),
-    .room     (u_check.u_session.room),
-    .log_room (u_check.u_session.log_room),
-    .overflow (bank_overflow)
+    .clk           (clk),
+    .rst           (rst),
+    .decisions     (dec.dec),
+    .order         (risk.order),
+    .reject        (hostq.reject),
+    .room          (u_check.u_session.room),
+    .log_room      (u_check.u_session.log_room),
+    .overflow      (bank_overflow),
+    .pre           (dec.pre),
+    .host_pre_issue(host_pre_issue),
+    .host_pre_instr(table_index[INSTR_W-1:0]),
+    .commit        (commit),
+    .init_done     (venue_init_done)
 );

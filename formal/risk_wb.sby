@@ -1,0 +1,25 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: timeout 120
+bmc: mode bmc
+bmc: depth 16
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_risk_pkg.sv dzh_ram_sp_free.sv dzh_copy_pair.sv dzh_risk_bank.sv dzh_risk_wb_proof.sv --top dzh_risk_wb_proof
+prep -top dzh_risk_wb_proof
+
+[files]
+dzh_risk_wb_proof.sv
+dzh_ram_sp_free.sv
+../rtl/pkg/dzh_pkg.sv
+../rtl/risk/dzh_risk_pkg.sv
+../rtl/lib/dzh_copy_pair.sv
+../rtl/risk/dzh_risk_bank.sv

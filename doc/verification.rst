@@ -170,8 +170,9 @@ Formal proofs
 The proofs run with SymbiYosys on Yosys ``read_slang``. Each one wraps a unit in a harness module
 (``formal/dzh_*_proof.sv``) that drives every input freely, holds reset in the first cycle, states
 what the rest of the design guarantees as assumptions, and checks immediate assertions. Unbounded
-proofs use k-induction with ``smtbmc`` and bitwuzla. Where the induction step needs it, the harness
-also asserts invariants over the unit's own registers, which are then proven with the rest.
+proofs use k-induction with ``smtbmc`` and bitwuzla, or property-directed reachability with ``abc
+pdr``. Where the induction step needs it, the harness also asserts invariants over the unit's own
+registers, which are then proven with the rest.
 
 ``make formal`` runs every task of every ``formal/*.sby`` file, two at a time unless ``JOBS`` is
 given, with a time-out of 240 s per proof, and prints a table of proof, engine, depth, result and
@@ -243,6 +244,26 @@ printed with its result. Work directories are written to ``build/formal``.
        after a cycle with ``msg.stall`` high.
      - Every push into a bank write buffer finds a free entry.
      - unbounded
+   * - ``copy_pair_prove``, ``copy_pair_bmc``
+     - ``dzh_copy_pair`` with 4 entries, 4 rows and 1-bit data, and an owner buffer that pushes
+       into the lowest entry with no copy waiting.
+     - Pushes and reads follow the load contract below. The sweep runs only before the first
+       push or read.
+     - Every push finds a free entry.
+     - unbounded, 24 cycles
+   * - ``risk_wb_prove``, ``risk_wb_bmc``
+     - ``dzh_risk_bank`` (bank 0) of the small build with its 8-entry write buffer and a bucket of
+       8, RAM read data free. Commits name at most 16 instruments of the bank, twice the buffer
+       depth, because the buffer only compares whole indices.
+     - Commits of all three lanes and reads follow the load contract below. Commits to other
+       banks are free. The sweep runs only before the first commit or read.
+     - The bank never raises ``overflow``.
+     - unbounded (undecided), 16 cycles
+   * - ``risk_wb_small``
+     - As ``risk_wb_prove`` with WB_DEPTH = 4, a bucket of 4 and at most 8 instruments.
+     - As above.
+     - As above.
+     - unbounded
    * - ``rx_fifo_prove``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
      - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
@@ -253,6 +274,16 @@ printed with its result. Work directories are written to ``build/formal``.
        sees more than were written or takes more than it sees, a tracked entry is read unchanged,
        and an entry is offered to the reader by the second core clock rise after its write.
      - unbounded
+
+The write buffers of ``dzh_copy_pair`` have no guard, so their users must keep a load contract,
+which the ``copy_pair`` and ``risk_wb`` harnesses assume. It is a token bucket because the two
+copies give two writes per cycle. Every push or commit to the bank costs two tokens (one write
+per copy) and every read costs one. The bucket gains two tokens per cycle up to its size, and a
+cycle may not cost more than the tokens it holds. The size is 4 in ``copy_pair`` and ``risk_wb_small``, and 8 in
+``risk_wb_prove`` and ``risk_wb_bmc``. ``a_bank_load`` in ``dzh_risk_chk`` checks the same contract with a bucket of 8 for
+every bank of both venues in simulation, counting every prefetch as a read of its bank, and
+``a_no_commit_in_sweep`` checks that no commit arrives before the sweep ends. That the risk side
+keeps the contract in all traffic is not proven.
 
 Results
 ~~~~~~~
@@ -341,10 +372,10 @@ always drain enough between pushes to prevent an overflow, is not proven. No bou
 either, because the RAM sweep after reset takes longer than any depth that finishes. In
 ``rx_fifo_prove`` the induction step fails on states around a restart of one side while the other
 still writes or reads, which the harness invariants do not yet describe, and a bounded run cannot
-reach a running session because the restart handshake takes at least 12 write clock cycles. No
-formal proof covers the risk write buffers. They have no guard of their own and stay within bounds
-only because the book holds the feed, so a proof would need the book, dzh_trig and dzh_risk
-together.
+reach a running session because the restart handshake takes at least 12 write clock cycles. In
+``risk_wb_prove``, ``abc pdr`` does not finish within its time-out of 120 s, and k-induction with
+invariants on the writes waiting per copy did not close either. ``risk_wb_bmc`` covers the same
+property for 16 cycles from reset, and ``risk_wb_small`` proves it at half the buffer depth.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather
@@ -416,8 +447,11 @@ tests with ``--assert``.
      - ``a_held_range``, ``a_avail_held`` and ``a_sync_delay``: the pointer distance stays within
        FIFO_DEPTH, the reader sees no more than was written, and the synchronized write pointer
        is never older than the write pointer two core clock cycles earlier.
-   * - ``dzh_book_chk``, ``dzh_risk_chk``
-     - The existing write buffer assertions (``a_push_has_room`` and the overflow flag).
+   * - ``dzh_book_chk``
+     - The existing write buffer assertion ``a_push_has_room``.
+   * - ``dzh_risk_chk``
+     - ``a_write_buffer`` (no bank raises its overflow flag), ``a_bank_load`` and
+       ``a_no_commit_in_sweep`` (the load contract of the ``risk_wb`` proofs).
    * - ``dzh_ord_chk``
      - ``a_alloc_covers_frame`` and ``a_return_whole_range``: an allocation covers exactly its
        frame, and a return after an abort gives back exactly the range of the frame in flight.

@@ -2,7 +2,9 @@ module dzh_risk_wb_proof
   import dzh_pkg::*;
   import dzh_risk_pkg::*;
 #(
-    parameter int TOKENS = 8
+    parameter int TOKENS = 8,
+    parameter int WB_DEPTH = 8,
+    parameter int KEPT_W = 6
 ) (
     input logic                         clk,
     input logic                         rst,
@@ -33,7 +35,8 @@ module dzh_risk_wb_proof
   logic overflow;
 
   dzh_risk_bank #(
-      .BANK(BANK)
+      .BANK    (BANK),
+      .WB_DEPTH(WB_DEPTH)
   ) u_bank (
       .clk         (clk),
       .rst         (rst),
@@ -75,11 +78,11 @@ module dzh_risk_wb_proof
     end
   end
 
-  // Instruments are limited to 16 per bank to keep the proof small. The buffer compares whole
-  // indices, so only the number of distinct instruments matters and 16 is twice its depth.
+  // Instruments are limited to 2^(KEPT_W-2) per bank, twice the buffer depth, to keep the proof
+  // small. The buffer compares whole indices, so only the number of distinct ones matters.
   always_comb begin
     for (int c = 0; c < COMMITS; c++) begin
-      assume (commit[c].instr[INSTR_W-1:6] == '0);
+      assume (commit[c].instr[INSTR_W-1:KEPT_W] == '0);
     end
   end
 

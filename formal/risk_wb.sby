@@ -1,19 +1,24 @@
 [tasks]
+small
 prove
 bmc
 
 [options]
+small: mode prove
 prove: mode prove
 prove: timeout 120
 bmc: mode bmc
 bmc: depth 16
 
 [engines]
+small: abc pdr
 prove: abc pdr
 bmc: smtbmc bitwuzla
 
 [script]
-read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_risk_pkg.sv dzh_ram_sp_free.sv dzh_copy_pair.sv dzh_risk_bank.sv dzh_risk_wb_proof.sv --top dzh_risk_wb_proof
+small: read_slang -D DZH_BUILD_SMALL -G TOKENS=4 -G WB_DEPTH=4 -G KEPT_W=5 dzh_pkg.sv dzh_risk_pkg.sv dzh_ram_sp_free.sv dzh_copy_pair.sv dzh_risk_bank.sv dzh_risk_wb_proof.sv --top dzh_risk_wb_proof
+prove: read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_risk_pkg.sv dzh_ram_sp_free.sv dzh_copy_pair.sv dzh_risk_bank.sv dzh_risk_wb_proof.sv --top dzh_risk_wb_proof
+bmc: read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_risk_pkg.sv dzh_ram_sp_free.sv dzh_copy_pair.sv dzh_risk_bank.sv dzh_risk_wb_proof.sv --top dzh_risk_wb_proof
 prep -top dzh_risk_wb_proof
 
 [files]

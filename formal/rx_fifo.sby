@@ -1,9 +1,12 @@
 [tasks]
 prove
+bmc
 
 [options]
-mode prove
-depth 8
+prove: mode prove
+prove: depth 8
+bmc: mode bmc
+bmc: depth 40
 multiclock on
 
 [engines]

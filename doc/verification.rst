@@ -264,7 +264,7 @@ printed with its result. Work directories are written to ``build/formal``.
      - As above.
      - As above.
      - unbounded
-   * - ``rx_fifo_prove``
+   * - ``rx_fifo_prove``, ``rx_fifo_bmc``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
      - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
        the other in between. Each reset is a flop of its own domain, and both stay asserted
@@ -273,7 +273,7 @@ printed with its result. Work directories are written to ``build/formal``.
      - While both sides run, the pointers never hold more than FIFO_DEPTH entries, the reader never
        sees more than were written or takes more than it sees, a tracked entry is read unchanged,
        and an entry is offered to the reader by the second core clock rise after its write.
-     - unbounded
+     - unbounded, 40 global clock steps
 
 The write buffers of ``dzh_copy_pair`` have no guard, so their users must keep a load contract,
 which the ``copy_pair`` and ``risk_wb`` harnesses assume. It is a token bucket because the two
@@ -289,7 +289,7 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took 1 min 21 s in all, and a later run of ``host_slow_prove`` alone. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
+took about 4 min in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
 in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
 
 .. list-table::
@@ -305,77 +305,111 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - smtbmc bitwuzla
      - unbounded
      - UNKNOWN, known issue
-     - 27 s
+     - 17 s
+   * - ``copy_pair_bmc``
+     - smtbmc bitwuzla
+     - depth 24
+     - PASS
+     - 4 s
+   * - ``copy_pair_prove``
+     - abc pdr
+     - unbounded
+     - PASS
+     - 2 s
    * - ``feed_arb_bmc``
      - smtbmc bitwuzla
-     - 10 cycles
+     - depth 10
      - PASS
-     - 29 s
+     - 18 s
    * - ``feed_arb_model_prove``
      - smtbmc bitwuzla
      - unbounded
      - PASS
+     - 2 s
+   * - ``host_slow_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - UNKNOWN, known issue
      - 3 s
    * - ``host_writers_large``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 4 s
+     - 3 s
    * - ``host_writers_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 3 s
-   * - ``host_slow_prove``
-     - smtbmc bitwuzla
-     - unbounded
-     - UNKNOWN, known issue
-     - 4 s
+     - 2 s
    * - ``ord_seq_large``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 9 s
+     - 6 s
    * - ``ord_seq_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 5 s
+     - 3 s
    * - ``recq_evt``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 6 s
+     - 4 s
    * - ``recq_evt_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 4 s
+     - 3 s
    * - ``recq_rej``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 14 s
+     - 7 s
+   * - ``risk_wb_bmc``
+     - smtbmc bitwuzla
+     - depth 16
+     - PASS
+     - 18 s
+   * - ``risk_wb_prove``
+     - abc pdr
+     - unbounded
+     - TIMEOUT, known issue
+     - 122 s
+   * - ``risk_wb_small``
+     - abc pdr
+     - unbounded
+     - PASS
+     - 5 s
+   * - ``rx_fifo_bmc``
+     - smtbmc bitwuzla
+     - depth 40
+     - FAIL, known issue
+     - 163 s
    * - ``rx_fifo_prove``
      - smtbmc bitwuzla
      - unbounded
      - UNKNOWN, known issue
-     - 30 s
+     - 19 s
 
-Three proofs do not close and are listed in ``dv/lists/formal.known``. In ``host_slow_prove`` the
-harness has no invariant yet that ties the rows in use to the lengths of the frames queued for the
-host, so the induction step fails on the row count. In ``book_wb_prove`` the induction step fails.
-In its counterexample a host state write is granted while a bank holds three entries and keys are in
-flight, so the count that the stall rule keeps (entries in use, pushes known for the bank, keys
-whose bank is not known yet) reaches nine. Whether that state is reachable, and whether the copies
-always drain enough between pushes to prevent an overflow, is not proven. No bounded run reaches it
-either, because the RAM sweep after reset takes longer than any depth that finishes. In
-``rx_fifo_prove`` the induction step fails on states around a restart of one side while the other
-still writes or reads, which the harness invariants do not yet describe, and a bounded run cannot
-reach a running session because the restart handshake takes at least 12 write clock cycles. In
-``risk_wb_prove``, ``abc pdr`` does not finish within its time-out of 120 s, and k-induction with
-invariants on the writes waiting per copy did not close either. ``risk_wb_bmc`` covers the same
-property for 16 cycles from reset, and ``risk_wb_small`` proves it at half the buffer depth.
+Four proofs do not close and one bounded run fails. All five are listed in
+``dv/lists/formal.known``. In ``host_slow_prove`` the harness has no invariant yet that ties the
+rows in use to the lengths of the frames queued for the host, so the induction step fails on the row
+count. In ``book_wb_prove`` the induction step fails. In its counterexample a host state write is
+granted while a bank holds three entries and keys are in flight, so the count that the stall rule
+keeps (entries in use, pushes known for the bank, keys whose bank is not known yet) reaches nine.
+Whether that state is reachable, and whether the copies always drain enough between pushes to
+prevent an overflow, is not proven. No bounded run reaches it either, because the RAM sweep after
+reset takes longer than any depth that finishes, and ``dzh_book`` has no parameter that shortens the
+sweep. In ``rx_fifo_prove`` the induction step fails on states around a restart of one side while
+the other still writes or reads, which the harness invariants do not yet describe. ``rx_fifo_bmc``
+runs the same harness for 40 steps of the global clock from reset and fails at step 25 on one of the
+invariants added for the induction step (after five cycles of the writer in its restart state, the
+core side no longer sees ``write_active``). Whether the invariant or the FIFO is wrong has not been
+diagnosed, so the FIFO properties hold only for the first 24 steps. In ``risk_wb_prove``, ``abc
+pdr`` does not finish within its time-out of 120 s, and k-induction with invariants on the writes
+waiting per copy did not close either. ``risk_wb_bmc`` covers the same property for 16 cycles from
+reset, and ``risk_wb_small`` proves it at half the buffer depth.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather
@@ -422,7 +456,7 @@ Design review rows
    * - 14, book write buffer
      - ``book_wb_prove``, undecided
    * - 3 and 16, RX clock-crossing FIFO
-     - ``rx_fifo_prove``, undecided
+     - ``rx_fifo_prove``, undecided, and ``rx_fifo_bmc``, failing on a harness invariant
 
 Simulation forms
 ~~~~~~~~~~~~~~~~

@@ -2,18 +2,18 @@ module dzh_risk_wb_proof
   import dzh_pkg::*;
   import dzh_risk_pkg::*;
 #(
-    parameter int TOKENS = 8,
+    parameter int TOKENS   = 8,
     parameter int WB_DEPTH = 8,
-    parameter int KEPT_W = 6
+    parameter int KEPT_W   = 6
 ) (
-    input logic                         clk,
-    input logic                         rst,
-    input logic                         sweep,
-    input logic             [ROW_W-1:0] sweep_row,
-    input logic                         rd_en,
-    input logic             [ROW_W-1:0] rd_row,
-    input logic           [INSTR_W-1:0] lookup_instr,
-    input risk_commit_bus_t             commit
+    input logic                           clk,
+    input logic                           rst,
+    input logic                           sweep,
+    input logic             [  ROW_W-1:0] sweep_row,
+    input logic                           rd_en,
+    input logic             [  ROW_W-1:0] rd_row,
+    input logic             [INSTR_W-1:0] lookup_instr,
+    input risk_commit_bus_t               commit
 );
 
   localparam int BANK = 0;

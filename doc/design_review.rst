@@ -261,6 +261,54 @@ Found in the design work
      - ``large25_backlog``, ``large25_backlog_f25o10_1000``, ``large25_latency_f25o10``,
        ``large25_latency_f25o10_slow``, ``large25_latency_pairs_100``
 
+Review of the closure revision
+------------------------------
+
+The plan was revised so that a frame may allocate behind a frame that can no longer be aborted,
+each order carries its trigger frame's verdict state, and dzh_trig forms the product of price and
+quantity. One reviewer worked cases through the revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Line B's copy of a packet waits for the decoder while A's copy decodes. A loses lock
+       mid-packet and B's copy is accepted cut-through. Marked good because it waited, its order
+       starts and the next frame allocates behind it. B's copy then fails FCS, so the order
+       leaves with a valid FCS or aborts after its range was taken.
+     - critical
+     - The packet record holds its frame's verdict state, and each message is stamped with it at
+       acceptance. Only a packet accepted after its own good verdict is good from the start. One
+       accepted cut-through is pending.
+     - ``feed_stamp_good``, ``feed_stamp_cut_good`` and ``feed_stamp_cut_bad`` (unit), and at the top level ``verdict_lock_cut`` (B's copy bad, then
+       good), with the wire sequence check and tshark.
+   * - 27
+     - A trigger in the last 70 bytes of a 25G frame (25 at 10G) has its verdict broadcast before
+       the order's queue entry is written, so the verdict is recorded nowhere. A good abortable
+       order is aborted on a pending verdict, and an immediate order misses its unconfirmed report.
+     - critical
+     - The order port keeps each feed port's recent verdicts by frame id, stamps a pending order
+       from them when its queue entry is written, and updates pending entries on later
+       broadcasts.
+     - ``ord_verdicts``, ``ord_verdicts_25g``, ``ord_small_verdicts``, and at the top level
+       ``verdict_short_frames`` (74, 90 and 124-byte frames at 10G and 25G, good and bad FCS,
+       both modes, PENDING_ABORTS zero). ``verdict_queue_old`` and ``verdict_queue_bad`` cover an
+       order that waits while more than 64 frames of its trigger port end.
+   * - 28
+     - A session host frame whose descriptor names the other order port allocates the session's
+       next sequence number there while an order of the session with an open verdict is on its
+       own port. That order aborts and its range is lost.
+     - minor
+     - A session host frame leaves on its session's own order port. A descriptor naming another
+       port is refused and counted in ``ORD_PORT_REFUSED``.
+     - ``ord_host_port``, ``ord_host_port_25g``, and ``order_host_port`` at the top level
+
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as
 duplicates.

@@ -28,7 +28,9 @@ Plan review
      - ``ord_commit``, ``ord_abort``, ``ord_release_abort``, ``model/order_port.m``, and at the
        top level ``abort_gearbox``: a bad FCS arrives while the last block waits in the gearbox,
        at 10G and 25G, for T0 to T7, and an order of the same session queued behind leaves whole
-       with the aborted frame's sequence number.
+       with the aborted frame's sequence number. The proofs ``ord_seq_small`` and
+       ``ord_seq_large`` of make formal show that each session's committed frames follow on
+       without hole or overlap across orders, host frames and aborts.
    * - 2
      - Sessions in both modes share an order port. An abortable order waits for its verdict at
        the head of a single port queue, and an immediate order behind it misses its latency.
@@ -66,7 +68,8 @@ Plan review
      - The expected number advances per delivered message. A gap is declared only when the other
        line's head has passed, that line is down, the hold expires or the waiting buffer is full.
      - ``model/ab_arbitration.m``, ``feed_ab_any``, ``feed_ab_hold``, ``feed_ab_full``,
-       ``feed_ab_b_down``
+       ``feed_ab_b_down``, and the proofs ``feed_arb_model_prove`` (unbounded) and
+       ``feed_arb_bmc`` (10 cycles) of make formal
    * - 7
      - Room in the shared port queue and order log was outside the same-cycle hazard rule, so two
        orders from different sessions or venues both take the last place.
@@ -97,7 +100,9 @@ Plan review
      - Separate queues for feed events and reject records. Reject records are written only while
        there is room, with exact per-session and per-reason counters and a lost-record counter.
        No host queue back-pressures the decision path.
-     - ``host_reject``, ``host_event``, ``risk_tokens_window``. The top-level test with a rule
+     - ``host_reject``, ``host_event``, ``risk_tokens_window``, and the proofs ``recq_rej``,
+       ``recq_evt``, ``host_writers_small`` and ``host_writers_large`` of make formal (no record
+       of the reject and event queues is lost or duplicated). The top-level test with a rule
        firing at message rate on both venues while gaps occur is not written yet.
    * - 11
      - The 32 x 8 decoder descriptors exceed 4,096 bits, so the wrapper rule forces them into a
@@ -142,7 +147,9 @@ Second review
      - major
      - Each bank is two single-port copies. A read goes to the copy with fewer writes waiting and
        every write goes to both.
-     - ``book_same_bank``
+     - ``book_same_bank``. The proofs ``copy_pair_prove`` (the write buffer of a copy pair never
+       overflows under its load contract) and ``risk_wb_small`` pass. ``book_wb_prove`` and
+       ``risk_wb_prove`` at full depth are undecided and listed as known issues.
    * - 15
      - A lost order segment keeps the peer window closed. Two session host frames fill the port's
        host buffers while waiting for window space, so the raw retransmission that would open the

@@ -36,6 +36,11 @@ Running
        or multiply driven net.
    * - ``make model``
      - The two Murphi models with rumur. It is not part of CI.
+   * - ``make coverage``
+     - Merges the line, branch and covergroup data that each test of ``make test`` wrote, and
+       reports it against the exclusion list (see Coverage).
+   * - ``make formal``
+     - The SymbiYosys proofs of ``formal/`` (see Formal proofs).
    * - ``make mutants``
      - Every row of ``dv/mutants.tsv`` applied to a copy of the RTL and run against its test.
 

@@ -83,9 +83,9 @@ free. The model sees a frame when it has ended, so its hold is timed from the en
 frame, while the design times it from the header. Tests therefore keep other traffic well away
 from the moment a hold runs out. The model is told when a test takes a line down.
 
-The order unit keeps the last 64 verdicts of each feed port, so the model marks a trigger frame
-as failed when more than 63 frames of its port have ended before the decision, as happens when a
-line is released after a long wait.
+Each order carries its trigger frame's verdict state, so the model judges an order by its own
+trigger frame's verdict however many frames of the trigger port end while the packet waits for
+arbitration or the order waits in its queue.
 
 An immediate order whose trigger frame fails can be aborted at its last FCS block, depending on
 when the verdict arrives. The scoreboard accepts an aborted frame only for the session's oldest

@@ -13,7 +13,7 @@ module dzh_feed_arb_model_proof
     input logic                        enable,
     input logic           [      31:0] hold,
     input logic                        commit_pending,
-    input logic           [TAKE_W-1:0] walk_take,
+    input logic                        walk_take,
     input logic                        walk_done,
     input logic                        deliver,
     input logic                        finish,
@@ -51,7 +51,7 @@ module dzh_feed_arb_model_proof
   dzh_feed_beat_t              head;
   logic                        accept;
   logic                        accept_gap;
-  logic           [TAKE_W-1:0] take_line     [2];
+  logic           [       1:0] take_line;
   logic           [       1:0] done_line;
   logic           [       1:0] arb_duplicate;
   logic           [       1:0] arb_drop;

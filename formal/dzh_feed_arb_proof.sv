@@ -51,13 +51,13 @@ module dzh_feed_arb_proof
   // arbiter, intake and walk as in dzh_feed
   logic                        busy;
   logic           [ SEQ_W-1:0] expected;
-  logic           [TAKE_W-1:0] walk_take;
+  logic                        walk_take;
   logic                        walk_done;
   logic                        sel;
   dzh_feed_beat_t              head;
   logic                        accept;
   logic                        accept_gap;
-  logic           [TAKE_W-1:0] take_line     [2];
+  logic           [       1:0] take_line;
   logic           [       1:0] done_line;
   logic           [       1:0] arb_duplicate;
   logic           [       1:0] arb_drop;

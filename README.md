@@ -39,13 +39,17 @@ and tshark. `.ci/run` installs the packages and runs the same targets as CI.
 
 | Command | What it does |
 |---|---|
-| `make test` | Builds and runs every test in `dv/lists/*.tests` and prints `N passed, N failed` |
+| `make test` | Builds every testbench with line, branch and covergroup coverage, runs every test in `dv/lists/*.tests` and prints `N passed, N failed` |
+| `make coverage` | Merges the coverage data of the last `make test` and prints the report (see `doc/verification.rst`) |
 | `make lint` | Verilator `-Wall` and slang on both builds, and the generated register files up to date |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make formal` | The SymbiYosys proofs of `formal/` |
 | `make test-long` | The tests of `dv/lists/long/*.tests`, too long for CI (outside CI) |
 | `make model` | The Murphi models (outside CI) |
 | `make mutants` | The planted test bugs of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make synth` | Synthesis and pre-placement timing (outside CI) |
+| `make pnr`, `make pnr-report` | Layout of one unit with the OpenROAD flow, and the table of its sign-off figures (outside CI) |
+| `make gate` | Gate-level runs of the small build (outside CI) |
 | `make regs` | Regenerates the register package, the C header and the register tables |
 
 ## Features
@@ -62,19 +66,23 @@ known issues say which part is missing.
   with the multicast filter and a counter per drop reason.
 - Feed unit with two 32 KiB line buffers and their packet records in RAM, A/B arbitration by
   sequence number (duplicates, gaps, hold, full line with a lead bound of 29,632 bytes, line down,
-  tainted ranges) and a pipelined template decoder of 32 message types with eight field
-  descriptors each, at one message start per cycle.
+  tainted ranges), each message stamped with its packet's verdict state at acceptance, and a
+  pipelined template decoder of 32 message types with eight field descriptors each, at one
+  message start per cycle.
 - Book with a two-choice hash lookup into four-way buckets and duplicated state banks with write
-  buffers and forwarding, host table access within 40 cycles under any traffic, and rules evaluated with a fixed six-cycle delay after the last field
-  they read, two decisions per venue per cycle.
+  buffers and forwarding, host table access within 40 cycles under any traffic, and rules
+  evaluated with a fixed six-cycle delay after the last field they read, two decisions per venue
+  per cycle, each carrying the product of its price and quantity.
 - Risk gate with every check of the specification in two cycles, up to four decisions per cycle
   chained in trigger order, per-instrument banks of two copies so no decision waits for state,
   host adjustments and host frame reservations as pipeline slots, and a session hold after a host
   frame refusal.
 - Order transmission with 16-byte TX beats, per-session queues and double-buffered templates,
-  sequence and IPv4 ID allocation after the previous frame's commit, incremental checksums, ACK
-  and window processing, host frames in session and raw mode, the release of abortable orders
-  from the predicted verdict time, unconfirmed reports, and an order log with a backlog per port.
+  sequence and IPv4 ID allocation as soon as the previous frame can no longer be aborted,
+  incremental checksums, ACK and window processing, host frames in session and raw mode (a session
+  host frame for another port is refused and counted), the trigger verdict state carried with
+  every order, the release of abortable orders from the predicted verdict time, unconfirmed
+  reports, and an order log with a backlog per port.
 - TX MAC and PCS at 10G and 25G with padding, FCS, deficit idle count, 64B/66B encoding of up to
   two blocks per cycle, scrambler, 32-bit and 80-bit gearbox, the abort of the last FCS block with
   an idle block before the next start, and remote fault.

@@ -228,12 +228,16 @@ printed with its result. Work directories are written to ``build/formal``.
    * - ``ord_seq_small``, ``ord_seq_large``
      - ``dzh_ord_port`` with two (small build) or eight (large build) sessions, and the session
        send pointers loaded from its allocation and return outputs as ``dzh_ord_sess`` loads them.
-     - Session frames and orders name existing sessions. pcs_tx ends each started frame once.
-       Templates, queue heads, verdicts and host frames are otherwise free. No table write, no
-       second order port.
-     - An allocation begins where the last committed frame of its session ended and covers exactly
-       the frame's bytes, a return after an abort gives back exactly that range, and only an
-       aborting frame returns.
+     - Session frames and orders name existing sessions. pcs_tx ends the open frames in start
+       order, each no earlier than the cycle after its start, and ends a frame with end_aborted
+       only if abort_req was asserted since the previous end_commit. Templates, queue heads and
+       their trigger states, verdicts, fcs_waiting, the port rate and host frames are otherwise
+       free. No table write, no second order port.
+     - With up to two frames open, an allocation begins where the previous frame of its session
+       ended and covers exactly the frame's bytes. Every committed session frame begins where the
+       last committed frame of its session ended, across orders, host frames and aborts. An abort
+       returns exactly the range of its frame, which is the oldest open one, and only an aborted
+       session frame returns. No return coincides with an allocation.
      - unbounded
    * - ``recq_rej``, ``recq_evt``, ``recq_evt_small``
      - ``dzh_host_recq`` at the sizes of the reject queue (4 writers, 4 beats, 16 records) and of
@@ -363,12 +367,12 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 6 s
+     - 16 s
    * - ``ord_seq_small``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 3 s
+     - 10 s
    * - ``recq_evt``
      - smtbmc bitwuzla
      - unbounded

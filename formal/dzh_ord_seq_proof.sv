@@ -17,6 +17,7 @@ module dzh_ord_seq_proof
     input logic         [             5:0]             buf_write_addr,
     input logic         [            63:0]             buf_write_data,
     input dzh_order_t   [  RISK_LANES-1:0]             lane_order,
+    input queue_entry_t [  RISK_LANES-1:0]             lane_entry,
     input logic         [  RISK_LANES-1:0]             lane_bypass,
     input logic         [NUM_SESSIONS-1:0]             head_release,
     input logic         [NUM_SESSIONS-1:0]             head_drop,
@@ -31,9 +32,7 @@ module dzh_ord_seq_proof
     input logic         [NUM_SESSIONS-1:0][      19:0] tmpl_tcp_part,
     input logic         [NUM_SESSIONS-1:0][      15:0] tmpl_bytes,
     input logic         [       ROW_W-1:0]             tmpl_read_data,
-    input logic                                        verdict_seen  [NUM_FEED_PORTS],
-    input logic         [  FRAME_ID_W-1:0]             verdict_last  [NUM_FEED_PORTS],
-    input logic         [     HISTORY-1:0]             verdict_good  [NUM_FEED_PORTS],
+    input dzh_verdict_t [NUM_FEED_PORTS-1:0]           verdict,
     input logic                                        log_pop
 );
 
@@ -124,6 +123,7 @@ module dzh_ord_seq_proof
       .buf_write_addr  (buf_write_addr),
       .buf_write_data  (buf_write_data),
       .lane_order      (lane_order),
+      .lane_entry      (lane_entry),
       .lane_bypass     (lane_bypass),
       .head_release    (head_release),
       .head_drop       (head_drop),
@@ -155,9 +155,7 @@ module dzh_ord_seq_proof
       .tmpl_read_en    (tmpl_read_en),
       .tmpl_read_addr  (tmpl_read_addr),
       .tmpl_read_data  (tmpl_read_data),
-      .verdict_seen    (verdict_seen),
-      .verdict_last    (verdict_last),
-      .verdict_good    (verdict_good),
+      .verdict         (verdict),
       .log_ready       (log_ready),
       .log_entry       (log_entry),
       .log_status      (log_status),
@@ -182,85 +180,154 @@ module dzh_ord_seq_proof
     end
   end
 
-  // pcs_tx ends each started frame once, no earlier than the cycle after its start
-  logic in_flight;
-  logic starting;
+  // frames started and not yet past end_commit, oldest first
+  typedef struct packed {
+    logic                 session_frame;
+    logic                 abortable;
+    logic [SESSION_W-1:0] session;
+    logic [31:0]          seq;
+    logic [15:0]          bytes;
+  } frame_t;
 
-  assign starting = u_port.started_any;
+  frame_t      [1:0] frame;
+  frame_t            new_frame;
+  logic        [1:0] open_count;
+  logic              starting;
+  logic              ending;
+  logic              order_start;
+  dzh_vstate_e       start_vstate;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      in_flight <= 1'b0;
-    end else if (starting) begin
-      in_flight <= 1'b1;
-    end else if (tx_end_commit) begin
-      in_flight <= 1'b0;
-    end
-  end
+  assign starting = count_frame;
+  assign order_start = count_frame && !count_host;
+  assign ending = tx_end_commit && open_count != 2'd0;
+  assign start_vstate = bypass_valid ? lane_entry[bypass_lane].entry.vstate :
+      head_entry[pop_session].entry.vstate;
 
   always_comb begin
-    if (!in_flight) begin
+    new_frame = '0;
+    new_frame.session_frame = order_start || (count_host && host_desc.session_mode);
+    new_frame.abortable = order_start && start_vstate != VSTATE_GOOD;
+    new_frame.session = alloc_session;
+    new_frame.seq = u_port.start_value[F_SEQ];
+    new_frame.bytes = tx_start.bytes;
+  end
+
+  // pcs_tx ends the open frames in start order, each no earlier than the cycle after its start
+  always_comb begin
+    if (open_count == 2'd0) begin
       assume (!tx_end_commit);
     end
   end
 
-  // Each session's committed frames tile its sequence space. sent_end is where the next
-  // frame of the session must begin.
-  logic [NUM_SESSIONS-1:0][31:0] sent_end;
-  logic                          flight_alloc;
-  logic [   SESSION_W-1:0]       flight_session;
-  logic [            31:0]       flight_seq;
-  logic [            15:0]       flight_bytes;
+  // pcs_tx aborts a frame only if abort_req was asserted since the previous end_commit. The
+  // request is not tied to fcs_waiting here, which only widens the environment.
+  logic abort_seen;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      sent_end <= '0;
-      flight_alloc <= 1'b0;
-    end else if (starting) begin
-      flight_alloc   <= alloc_valid;
-      flight_session <= alloc_session;
-      flight_seq     <= u_port.start_value[F_SEQ];
-      flight_bytes   <= tx_start.bytes;
-    end else if (tx_end_commit && flight_alloc) begin
-      flight_alloc <= 1'b0;
-      if (!tx_end_aborted) begin
-        sent_end[flight_session] <= flight_seq + 32'(flight_bytes);
-      end
+    if (rst || tx_end_commit) begin
+      abort_seen <= 1'b0;
+    end else if (tx_abort_req) begin
+      abort_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (tx_end_commit && tx_end_aborted) begin
+      assume (abort_seen || tx_abort_req);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (rst) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + 2'(starting) - 2'(ending);
+      if (ending) begin
+        frame[0] <= frame[1];
+      end
+      if (starting) begin
+        frame[1'(open_count-2'(ending))] <= new_frame;
+      end
+    end
+  end
+
+  // sent_end is where the next committed frame of each session must begin, and next_seq is
+  // where the next allocation must begin, behind any open frame of the session
+  logic [NUM_SESSIONS-1:0][31:0] sent_end;
+  logic [NUM_SESSIONS-1:0][31:0] next_seq;
+  logic [31:0]                   second_seq;
+
+  always_comb begin
+    next_seq = sent_end;
+    for (int i = 0; i < 2; i++) begin
+      if (2'(i) < open_count && frame[i].session_frame) begin
+        next_seq[frame[i].session] = frame[i].seq + 32'(frame[i].bytes);
+      end
+    end
+    second_seq = (frame[0].session_frame && frame[0].session == frame[1].session) ?
+        frame[0].seq + 32'(frame[0].bytes) : sent_end[frame[1].session];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sent_end <= '0;
+    end else if (ending && frame[0].session_frame && !tx_end_aborted) begin
+      sent_end[frame[0].session] <= frame[0].seq + 32'(frame[0].bytes);
+    end
+  end
+
+  // sequence checks
+  always_ff @(posedge clk) begin
     if (started && !rst) begin
+      assert (alloc_valid == (starting && new_frame.session_frame));
       if (alloc_valid) begin
-        assert (starting);
-        assert (u_port.start_value[F_SEQ] == sent_end[alloc_session]);
-        assert (alloc_seq == u_port.start_value[F_SEQ] + 32'(tx_start.bytes));
+        assert (new_frame.seq == next_seq[alloc_session]);
+        assert (alloc_seq == new_frame.seq + 32'(new_frame.bytes));
+        assert (!return_valid);
       end
+      if (ending && frame[0].session_frame && !tx_end_aborted) begin
+        assert (frame[0].seq == sent_end[frame[0].session]);
+      end
+      assert (return_valid == (ending && tx_end_aborted && frame[0].session_frame));
       if (return_valid) begin
-        assert (flight_alloc && tx_end_commit && tx_end_aborted);
-        assert (return_session == flight_session);
-        assert (return_seq == flight_seq);
+        assert (return_session == frame[0].session);
+        assert (return_seq == frame[0].seq);
       end
-      if (in_flight && flight_alloc) begin
-        assert (snd_nxt[flight_session] == flight_seq + 32'(flight_bytes));
+    end
+  end
+
+  // induction support
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      assert (open_count != 2'd3);
+      assert (open_count == u_port.open_count);
+      if (open_count == 2'd2) begin
+        assert (!frame[0].abortable);
+        if (frame[1].session_frame) begin
+          assert (frame[1].seq == second_seq);
+        end
       end
-      // cur_kind 2 is a raw host frame
-      assert (in_flight == u_port.in_progress);
-      if (flight_alloc) begin
-        assert (in_flight);
-        assert (int'(flight_session) < NUM_SESSIONS);
-        assert (2'(u_port.cur_kind) != 2'd2);
-        assert (u_port.cur_session == flight_session);
-        assert (u_port.cur_bytes == flight_bytes);
-      end else if (in_flight) begin
-        assert (2'(u_port.cur_kind) == 2'd2);
+      for (int i = 0; i < 2; i++) begin
+        if (2'(i) < open_count) begin
+          assert (u_port.open_frame[i].session_frame == frame[i].session_frame);
+          assert (u_port.open_frame[i].abortable == frame[i].abortable);
+          assert (u_port.open_frame[i].order || !frame[i].abortable);
+          if (frame[i].session_frame) begin
+            assert (int'(frame[i].session) < NUM_SESSIONS);
+            assert (u_port.open_frame[i].session == frame[i].session);
+            assert (u_port.open_frame[i].bytes == frame[i].bytes);
+          end
+        end
+      end
+      if (open_count != 2'd0 && frame[0].session_frame) begin
+        assert (frame[0].seq == sent_end[frame[0].session]);
+      end
+      assert (u_port.flight_open == (open_count != 2'd0 && frame[1'(open_count-2'd1)].abortable));
+      if (tx_abort_req || abort_seen) begin
+        assert (open_count != 2'd0 && frame[0].abortable);
       end
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        if (!(flight_alloc && flight_session == SESSION_W'(s))) begin
-          assert (snd_nxt[s] == sent_end[s]);
-        end else begin
-          assert (flight_seq == sent_end[s]);
-        end
+        assert (snd_nxt[s] == next_seq[s]);
       end
     end
   end

@@ -206,7 +206,18 @@ def bin_rule(rules, name):
     return None
 
 
-def report(lines, branches, bins, rules, excluded, tests, known_used):
+def read_known_bins(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def report(lines, branches, bins, rules, excluded, tests, known_used, known_bins):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed_lines = collections.defaultdict(set)
     missed_branches = collections.defaultdict(list)
@@ -250,20 +261,28 @@ def report(lines, branches, bins, rules, excluded, tests, known_used):
         count = excluded.get(rule["where"], 0) if rule["kind"] in CODE_KINDS else rule["matched"]
         pattern = rule["pattern"].replace("|", "\\|")
         text.append(f"| {rule['where']} | {rule['kind']} | `{rule['target']}` | `{pattern}` | {count} | {rule['reason']} |")
-    unused = [r["where"] for r in rules if r["matched"] == 0]
 
     text += ["", "## Covergroup bins", "", "| Bin | Hits | Status |", "|---|---:|---|"]
     bins_missed = []
+    bins_known = []
+    bins_now_hit = []
     for name, count in bins.items():
         rule = None if count else bin_rule(rules, name)
         if count:
             status = "hit"
+            if name in known_bins:
+                bins_now_hit.append(name)
         elif rule:
             status = f"excluded ({rule['where']}): {rule['reason']}"
+        elif name in known_bins:
+            status = f"NOT HIT, known issue: {known_bins[name]}"
+            bins_known.append(name)
         else:
             status = "NOT HIT"
             bins_missed.append(name)
         text.append(f"| `{name}` | {count} | {status} |")
+
+    unused = [r["where"] for r in rules if r["matched"] == 0]
 
     text += ["", "## Largest uncovered areas", "", "| File | Lines missed | Branches missed |", "|---|---:|---:|"]
     worst = sorted(set(missed_lines) | set(missed_branches),
@@ -295,6 +314,10 @@ def report(lines, branches, bins, rules, excluded, tests, known_used):
                 f"({branch_pct:.1f} %), bins {sum(1 for c in bins.values() if c)} of {len(bins)} hit.")
     for where in unused:
         text.append(f"Exclusion {where} matches nothing and can be removed.")
+    if bins_known:
+        text.append(f"Known issues: {len(bins_known)} covergroup bins not hit: " + ", ".join(bins_known) + ".")
+    for name in bins_now_hit:
+        text.append(f"Bin {name} is hit now: remove it from the known list.")
     for failure in failures:
         text.append(f"FAILED: {failure}")
     if not failures:
@@ -307,6 +330,8 @@ def main():
     parser.add_argument("--out", default="build/tests", help="output folder of make test")
     parser.add_argument("--report", default="build/coverage/report.md")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--known", default="dv/coverage/bins.known",
+                        help="bins not hit yet, each a known issue with its reason")
     parser.add_argument("--list", nargs="*", default=None, help="test list files")
     parser.add_argument("--partial", action="store_true",
                         help="report from the tests that have valid data, and still fail")
@@ -330,7 +355,9 @@ def main():
         merge([f[1] for f in files], merged)
         lines, branches, bins, excluded = analyse(parse_points(merged), rules)
         known_used = [t.name for t, _, r in files if not r.get("passed")]
-        text, failures = report(lines, branches, bins, rules, excluded, [f[0] for f in files], known_used)
+        known_bins = read_known_bins(ROOT / args.known)
+        text, failures = report(lines, branches, bins, rules, excluded, [f[0] for f in files], known_used,
+                                known_bins)
         if problems:
             text = (f"PARTIAL: {len(problems)} of {len(tests)} tests have no valid data, so these figures are "
                     "not the coverage of make test.\n\n") + text

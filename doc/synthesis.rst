@@ -130,11 +130,11 @@ the cells between the launch and capture points of the worst path.
      - ``frame.beat`` input to ``fields``
    * - dzh_feed
      - ``g_venue[0]``
-     - 156,665
-     - 62,627
-     - 267.2
-     - 45
-     - ``line_b.payload`` input to ``u_line_b.queue_count``
+     - 159,180
+     - 62,903
+     - 504.6
+     - 36
+     - ``line_a.payload`` input to the record RAM address of ``u_line_b``
    * - dzh_book
      - ``g_venue[1]``
      - 77,299
@@ -143,12 +143,12 @@ the cells between the launch and capture points of the worst path.
      - 20
      - ``msg.msg`` input to ``g_bank[3].u_bank.entry_data``
    * - dzh_trig
-     - ``g_venue[1]``
-     - 57,653
-     - 31,840
-     - 1,811
-     - 1
-     - ``book.valid`` input to ``dec.pre`` output
+     - ``g_venue[0]``
+     - 65,143
+     - 32,820
+     - 1,495.3
+     - 22
+     - ``book.state`` input to ``u_eval.record``
    * - dzh_risk
      - ``u_risk_unit``
      - 353,968
@@ -158,9 +158,9 @@ the cells between the launch and capture points of the worst path.
      - ``dec.dec`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 440,743
-     - 60,914
-     - 558.2
+     - 449,194
+     - 63,296
+     - 534.4
      - 30
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
@@ -185,24 +185,18 @@ the cells between the launch and capture points of the worst path.
      - 10
      - ``csr.req`` input to ``read_data_q``
 
-Area includes the fakeram macros at their Liberty area. The rows of dzh_parse, dzh_risk,
-dzh_ord and dzh_pcs_tx were measured again with ``make synth-<unit>`` after their latest
-changes. dzh_risk now holds two copies of every bank, so its macro area doubled, and it misses
-the clock. dzh_ord keeps a combinational path from its ``risk`` inputs back to
-``risk.tx_start``, which the unit timing covers only through the assumed port delays. The later runs of ``make synth-book``, ``make synth-host`` and
-``make synth-ts`` gave worst slacks of 1,452 ps, 1,940 ps and 1,982 ps; their other columns are
-from the earlier run. The dzh_feed row was measured by ``make synth-feed`` after the line's read
-queue became a ring with the payload room kept in a register. It meets the clock but falls 33 ps
-short of the 300 ps margin, on a path from the payload input of a line through the walker's take
-to the read queue count. Before that change the unit failed by 86 ps.
+Area includes the fakeram macros at their Liberty area. The rows of dzh_feed, dzh_trig and
+dzh_ord were measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's
+take became one bit wide with the read position worked out ahead of it, dzh_trig after it began
+to form the product of price and quantity and to register the decision's fan-out fields in four
+copies, and dzh_ord after the start rule and the verdict state carried with each order. The rows
+of dzh_parse, dzh_pcs_tx, dzh_book, dzh_host and dzh_ts come from earlier runs of the same RTL.
+The later runs of ``make synth-book``, ``make synth-host`` and ``make synth-ts`` gave worst
+slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the earlier run.
+dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
+``risk.tx_start``, which the unit timing covers only through the assumed port delays.
 
-The dzh_risk row was measured by ``make synth-risk`` after the two-copy bank logic moved into
-``dzh_copy_pair`` and the notional limit, position and notional were read one cycle after the
-decision tag. It fails by 7 ps on a path from a tag bit of ``dec.dec`` through its fanout to the
-first check stage. Before these changes the unit had 113.6 ps over 47 levels, from ``dec.pre`` to
-a bank write buffer entry, and neither figure reaches the 300 ps margin. The dzh_ord
-row was measured by ``make synth-ord`` after its feed ports were reduced to raw frames. Its
-combinational path of 30 levels from ``risk.order`` to ``risk.tx_start`` remains.
+RISK_PARAGRAPH
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7

@@ -120,10 +120,9 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: 25G on the TX side and at the top level, the abortable release and the abort
-timing against verdicts at the top level, bit errors and ppm offsets at the top level, the A/B
-corner cases at the top level (line B leading A by many packets, lock loss on one line, the
-hold), formal proofs, code coverage and the gate-level run.
+Not yet covered: the gate-level run, the layout of every unit but dzh_ts, the cover points listed
+in ``dv/coverage/bins.known`` and the proofs listed in ``dv/lists/formal.known``. The runs of
+``make test-long`` were made on an earlier tree and have not been repeated on this one.
 
 .. include:: verification_top.rst
 

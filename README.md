@@ -94,7 +94,8 @@ known issues say which part is missing.
 ## Measured results
 
 Every figure below was printed by a test of `make test` (select one with
-`make test TESTS=<name>`), by `make mutants`, `make model` or by the synthesis target named.
+`make test TESTS=<name>`), by `make coverage`, `make formal`, `make mutants`, `make model`, or by
+the synthesis or layout target named.
 
 | Measure | Result | Source |
 |---|---|---|
@@ -102,8 +103,10 @@ Every figure below was printed by a test of `make test` (select one with
 | Latency at 10G, 500 random triggers at +-100 ppm, large build | min 21, max 23, spread 2 cycles | `large_latency_10g_500` |
 | Latency at 25G/25G, 10G/25G and 25G/10G (feed/order), 100 random triggers each at -100 ppm | min 21 and max 21, 21, 22 cycles, spread 0, 0, 1 (targets 24, 24, 28 and 3) | `large25_latency_pairs_100` |
 | Latency with the key split over a 25G word holding a block tail and two more blocks | 21 to 23 cycles with a 25G and with a 10G order port | `large25_split_word` |
-| Immediate orders beside a waiting abortable order on one order port | 21 to 22 cycles at 10G, 21 at 25G, 40 orders each (targets 28 and 24) | `abort_mixed` |
+| Immediate orders beside a waiting abortable order on one order port | 21 to 22 cycles at 10G (21 to 23 at -100 ppm), 21 at 25G at 0 and +-100 ppm, 40 orders each (targets 28 and 24) | `abort_mixed`, `abort_mixed_p100`, `abort_mixed_m100` |
+| Abortable release at the top level, trigger's last byte to the order's last FCS block on the wire | at least 18 cycles at 0 and +-100 ppm over every rate pairing, 21 on the small build, no pending-verdict abort | `abort_release`, `abort_release_p100`, `abort_release_m100`, `abort_release_small` |
 | RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.01 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_25g_ppm_p200_tight` |
+| RX PCS at 10G, small build, +200 ppm | 4.00 to 5.00 core cycles, 20 reads that merge two entries with bytes | `pcs_rx_small_merge` |
 | Feed, payload beat to field | 3 cycles, no spread, at 10G, 25G and random beat sizes | `feed_latency_10g`, `feed_latency_25g`, `feed_latency_any` |
 | Feed, 16-byte and back-to-back short messages | 16-byte messages at a fixed 3 cycles, 3 to 8 byte messages shown in order | `feed_walk_short`, `feed_walk_short_small` |
 | Feed line capacity | released for a full line at the 20th 1,536-byte packet and the 926th one-row packet, not before | `feed_full_big_at`, `feed_full_big_over`, `feed_full_small_at`, `feed_full_small_over` |
@@ -113,8 +116,10 @@ Every figure below was printed by a test of `make test` (select one with
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
 | Order delayed by a host frame | at most 71 cycles against a longest host frame of 76 cycles | `ord_host_delay` |
-| Order delayed by 256-byte host frames at the top level | at most 72 cycles at 10G (bound 73), 32 cycles at 25G (bound 29, a known issue) | `large25_host_frames_o10`, `large25_host_frames_o25` |
-| Large-build random trading, 500 frame slots | 382 orders and 718 rejects as the model predicts, every reject reason except REJ_LOG and REJ_NO_STATE reached (REJ_LOG is a known issue) | `large_random` |
+| Order delayed by 256-byte host frames at the top level | at most HOSTO10 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
+| Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
+| Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
+| Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason except REJ_NO_STATE reached | `large_random` |
 | Book table access under a key every cycle at 25G | at most 25 cycles against the bound of 40 | `book_host_traffic` |
 | Order log, two 25G order ports back to back | a beat every cycle, no order start waits | `host_ord_log_rate` |
 | Feed ports at 10G, 64-byte frames at minimum gap | 20,000 frames per port, none lost | `top_line_rate_64b_20k` |
@@ -122,12 +127,16 @@ Every figure below was printed by a test of `make test` (select one with
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
-| Planted test bugs | 30 rows, 27 killed, 2 shown equivalent, 1 waived | `make mutants` |
-| A/B arbitration model | 861,586 states, no error | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the clock and dzh_feed the 300 ps margin (see known issues) | `make synth-<unit>` |
+| Planted test bugs | MUTANTS | `make mutants` |
+| Code and cover point coverage over `make test` | COVERAGE | `make coverage` |
+| Formal proofs | 13 pass (10 unbounded, 3 bounded at 10 to 24 cycles), 4 undecided or timed out and 1 bounded run failing on a harness invariant, each a known issue | `make formal` |
+| A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
+| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin (see known issues) | `make synth-<unit>` |
+| Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 
-The longer runs of `make test-long` below were made on the tree before the last changes to
-dzh_risk, dzh_ord and the feed line's read queue, and have not been repeated since.
+The longer runs of `make test-long` below were made on an earlier tree, before the changes to
+dzh_risk, dzh_trig, dzh_ord, the feed line and the RX FIFO reader of this release, and have not
+been repeated since.
 
 | Measure (`make test-long`) | Result | Source |
 |---|---|---|
@@ -144,19 +153,16 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| `large_random` misses REJ_LOG | With seed 1 the 50-slot log stall of this test no longer fills the order log before the stall ends, so no decision is rejected with REJ_LOG and the test's coverage check fails. Every order, reject and invariant check of the run passes. |
-| `feed_ab_full` fails | With 32 KiB lines a gap is released for a full line only while packets still arrive behind it, so the last gaps of this mix each wait out the 100,000-cycle hold and the run ends on its watchdog. Its checks pass after about 2.5 million cycles. |
-| dzh_feed timing margin | Worst slack 267.2 ps before placement (`make synth-feed`), short of the 300 ps margin, on a 45-level path from the `first` bit of `line_b.payload` to the read queue count of `u_line_b`. |
-| dzh_risk misses the clock | Worst slack -7.3 ps before placement (`make synth-risk`, 353,968 cells) on a 52-level path from a decision tag bit of `dec.dec` through its fanout to `u_check.item_s1`. The best figure, 113.6 ps, was that of the RTL before the bank logic moved into `dzh_copy_pair` and the limit reads were retimed; two attempts at the 300 ps margin have not reached it. |
-| dzh_ord size and loop | 440,743 cells (`make synth-ord`), down from 477,838 after the feed ports were reduced to raw frames, and still larger than a feed unit. `risk.tx_start` is still driven combinationally from `risk.order`, because a bypassing order starts in its arrival cycle. Driving it from a flop, with dzh_risk taking frame starts a stage earlier, stopped the window check from limiting any order in `top_host_race_window`, for a reason not found, so that change was taken back. The loop through dzh_risk is not timed as a whole. |
-| Old triggers | The order port keeps the verdicts of the last 64 frames of a trigger port. An abortable order triggered by a packet held longer than that is aborted, and so is the frame of an immediate order that waits in its queue while more than 63 frames of its trigger port end, as the specification states. |
-| Host frame delay at 25G | `large25_host_frames_o25` fails: 256-byte host frames on a 25G order port add up to 32 cycles to an order against one frame's wire time of 28.875 cycles (bound 29), because the next frame starts only in the cycle after the previous frame's end_commit and then passes the TX pipeline. At 10G the added delay is 70 cycles against 73. |
-| Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. The top-level abortable tests run without ppm offsets and only on the large build. |
-| Abortable release margin | The margins of 10 and 8 cycles follow the RX PCS latency figures. They are checked at +-100 ppm against the unit testbench's RX model only, because the top-level abortable tests run without ppm offsets. |
+| dzh_risk timing margin | RISKFIGURE |
+| dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. The alternative of keeping the twelve host TX buffers in one RAM wrapper has not been measured. |
+| Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. |
+| Formal proofs not closed | `book_wb_prove`, `rx_fifo_prove` and `host_slow_prove` are undecided, `risk_wb_prove` at the full write buffer depth times out, and the bounded `rx_fifo_bmc` fails at step 25 on a harness invariant whose cause has not been found (`dv/lists/formal.known`). The risk write buffer is proven at half depth (`risk_wb_small`) and bounded to 16 cycles at full depth, and no proof bounds the time a frame takes through the RX FIFO. |
+| Cover points not hit | REJ_NO_STATE, a packet dropped on arrival for a full line at the top level (shown by the feed unit tests only), and an order port rx_rst while frames are on its RX path (`dv/coverage/bins.known`). |
+| Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
+| Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
+| Refusal of a host frame for another port | It is reported with reason REJ_NONE, because no reason code names it, and it does not make the session's refusals sticky. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. |
-| 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. At 25G the 20,000-frame run passed on the tree before the last RTL changes. |
+| 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
-| RX merge in the small build | The merge check of the RX FIFO reader casts the lane count 16 to 4 bits, so in the small build two FIFO entries that both carry bytes are never merged, and a backlog of one entry at 10G is not cleared at once as the RX PCS part of the specification says. The latency tests at 10G stay within 21 to 23 cycles. |
 | 25G spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add. The backlog term in dzh_pcs_rx has not been removed. |
-| Order port model | The Murphi model of the order port did not finish within the five-minute limit of `make model` in its last run on a loaded machine, so its result is not claimed. |
-| Not run | Code coverage, formal proofs, the gate-level run and the layout beyond the floorplan of one unit. |
+| Not run | The gate-level run (`make gate`), whose synthesis of the small build did not finish, the layout of every unit but dzh_ts, and `make test-long` on the current RTL. |

@@ -439,6 +439,52 @@ Tests
      - large
      - 256-byte session host frames back to back on an order port while triggers arrive. An
        order may gain at most one host frame's wire time over its idle-port latency.
+   * - ``abort_release_p100``, ``abort_release_m100``, ``abort_gearbox_p100``,
+       ``abort_gearbox_m100``, ``abort_mixed_p100``, ``abort_mixed_m100``
+     - large
+     - The three abortable-mode tests with every RX clock at +100 and at -100 ppm, each printing
+       the release margin from the trigger's last byte to the order's last FCS block on the wire.
+   * - ``abort_release_small``, ``abort_gearbox_small``, ``abort_mixed_small``
+     - small
+     - The main abortable cases on the small build at 10G, where the abortable order may also
+       wait behind an immediate frame on the one order port.
+   * - ``order_good_alloc_o10``, ``order_good_alloc_o25``
+     - large
+     - An order stamped good followed by orders of the same and of another session. The next
+       frame must start no later than the line time of the one before, and behind a pending
+       order only after its last block has committed.
+   * - ``order_open_verdict_o10``, ``order_open_verdict_o25``
+     - large
+     - An abortable order whose verdict is still open, with an order of the same session behind.
+       The order behind waits for the abort and takes the aborted frame's sequence number and
+       IPv4 ID.
+   * - ``order_host_b2b_o10``, ``order_host_b2b_o25``
+     - large
+     - Back-to-back session and raw host frames. At 10G each start block comes no later than
+       the line time of the frame before. At 25G the figure is printed only, because the host
+       injection stream is slower than the line.
+   * - ``order_host_port``
+     - large
+     - A session host frame whose descriptor names the other order port is refused, counted in
+       ``ORD_PORT_REFUSED`` and reported, and the session's later frames are unaffected.
+   * - ``verdict_b_lead``
+     - large
+     - A packet on line B that waits above the expected number while 70 more packets of its line
+       end triggers an abortable and an immediate order, at 10G and 25G. Both leave whole.
+   * - ``verdict_queue_old``, ``verdict_queue_bad``
+     - large
+     - An immediate order queued behind other sessions' frames while more than 64 frames of its
+       trigger port end leaves whole, and a bad verdict arriving while an order waits in its
+       queue still aborts it or reports it unconfirmed.
+   * - ``verdict_lock_cut``
+     - large
+     - Line A loses lock mid-packet while B's copy waits for the decoder. B's copy is accepted
+       cut-through with an order and a frame behind it, then fails FCS, and again with B's copy
+       good.
+   * - ``verdict_short_frames``
+     - large
+     - Triggers in the last message of 74, 90 and 124-byte frames at 10G and 25G, good and bad
+       FCS, both modes, with PENDING_ABORTS at zero and every unconfirmed report present.
    * - ``large_latency_10g_500``
      - large
      - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs
@@ -458,10 +504,10 @@ Not yet checked
   only to within a few cycles. Window rejects are predicted only while the peer does not
   acknowledge. Queue and log room are predicted in ``large_random`` only, where each frame comes
   after every order that can leave has left.
-* REJ_NO_STATE cannot be produced from the ports in normal operation, because the rule and hash
-  tables are swept after reset as well, so no test reaches it.
+* REJ_NO_STATE. No test produces it from the ports, and whether port traffic can meet its
+  conditions has not been settled.
 * Event merging and lost records under a stalled host stream. The sinks keep every queue from
   filling, so the counters of merged and lost records are only checked at zero.
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
   the model cannot follow. The impairment tests place their flips where the outcome is defined.
-* ppm offsets on the order ports.
+* ppm offsets on the order ports, other than the abortable-mode tests at +-100 ppm.

@@ -3,10 +3,7 @@
 rtl/pkg/dzh_pkg.sv
 rtl/pkg/dzh_regs_pkg.sv
 build/gate/dzh_t2t_small.v
-dv/gate/fakeram7_2048x39.v
-dv/gate/fakeram7_256x32.v
-dv/gate/fakeram7_256x256.v
-dv/gate/fakeram7_64x256.v
+dv/gate/fakeram7_models.v
 dv/gate/dzh_asap7_seq.v
 dv/top/dzh_tb_pkg.sv
 dv/top/dzh_ref_pkg.sv

@@ -362,7 +362,7 @@ The combinational cells are the TT Verilog models of the AO, OA, SIMPLE and INVB
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Icarus takes the SEQ model of the same folder,
 whose primitives carry X. Verilator cannot read primitives, so ``DFFHQx4_ASAP7_75t_R``, the only
 flop that synthesis uses, has a plain model in ``dv/gate/dzh_asap7_seq.v``. The fakeram macros
-take the models in ``dv/gate/fakeram7_*.v``, because the platform's models are black boxes or
+take the models in ``dv/gate/fakeram7_models.v``, because the platform's models are black boxes or
 drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the read data to hold.
 
 Neither simulation has run on the whole small build. Its synthesis

@@ -45,16 +45,20 @@ until its end_commit. A port can start a frame in cycle t when all of these hold
 
 #. Every beat of the previous frame of the port has been taken by pcs_tx (valid and ready) in
    a cycle before t.
-#. If the previous frame is abortable, its tx.end_commit has pulsed in a cycle before t.
+#. If the previous frame is abortable, or the port runs at 10G, its tx.end_commit has pulsed
+   in a cycle before t.
 #. Of the frames started on the port before cycle t, at most one has not yet had its
    tx.end_commit in a cycle before t.
 
-tx.end_commit pulses of a port belong to its started frames in start order. Behind a frame that
-can no longer be aborted, the next frame therefore starts in the cycle after the last beat of
-that frame has been taken, and pcs_tx takes its first beat before the last block of the previous
-frame has committed. Its start block then waits inside pcs_tx for the inter-frame gap and the
-deficit idle count only. Behind an abortable frame the next frame starts at the earliest in the cycle after
-end_commit, so the abort of a frame is settled before the next frame of its port allocates.
+tx.end_commit pulses of a port belong to its started frames in start order. At 25G, behind a
+frame that can no longer be aborted, the next frame therefore starts in the cycle after the last
+beat of that frame has been taken, and pcs_tx takes its first beat before the last block of the
+previous frame has committed. Its start block then waits inside pcs_tx for the inter-frame gap
+and the deficit idle count only. At 10G pcs_tx still holds up to 19 cycles of line time when
+the last beat is taken, so a frame chosen then would make an order that arrives next wait for
+the rest of the previous frame and the whole chosen one. A 10G port therefore starts its next
+frame at the earliest in the cycle after end_commit, as it does behind an abortable frame at
+either rate, so the abort of a frame is settled before the next frame of its port allocates.
 
 When a port can start, it picks, in this order:
 

@@ -73,7 +73,7 @@ into blocks, which is usually well before its last block is committed. The gap t
 frame is kept by holding the start block at the gearbox input, not by holding ``ready`` low. A
 frame offered early therefore waits inside dzh_pcs_tx, and its start block is loaded at the first
 block boundary that the gap and the deficit idle count allow, exactly as for a frame offered
-later. dzh_ord offers a frame this early only behind a frame that can no longer be aborted.
+later. dzh_ord offers a frame this early only at 25G and behind a frame that can no longer be aborted.
 ``ready`` is low while ``core_rst`` is asserted.
 
 ``abort_req`` applies to whichever frame has its last FCS block waiting. While the last FCS block

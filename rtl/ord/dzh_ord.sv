@@ -468,7 +468,6 @@ module dzh_ord
         .tx_ready        (tx.ready[p]),
         .tx_end_commit   (tx.end_commit[p]),
         .tx_end_aborted  (tx.end_aborted[p]),
-        .tx_fcs_waiting  (tx.fcs_waiting[p]),
         .tx_ts           (ts.tx_ts[p]),
         .tx_abort_req    (tx.abort_req[p]),
         .tx_rate_25g     (rate_25g[p]),

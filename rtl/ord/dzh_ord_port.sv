@@ -12,7 +12,6 @@ module dzh_ord_port
     input  logic                    tx_ready,
     input  logic                    tx_end_commit,
     input  logic                    tx_end_aborted,
-    input  logic                    tx_fcs_waiting,
     input  logic         [TS_W-1:0] tx_ts,
     output logic                    tx_abort_req,
     input  logic                    tx_rate_25g,
@@ -133,10 +132,11 @@ module dzh_ord_port
   // the next frame may start once the beats of the previous one are taken, and behind an
   // abortable frame only after its end_commit, so that its abort is settled before the next
   // allocation. Two open frames at most keep the end_commit bookkeeping small. At 10G pcs_tx
-  // holds up to 19 cycles of line time behind the last beat, so the choice waits until the
-  // last FCS block is in the gearbox, to avoid an order arriving then waiting for two frames.
+  // still holds up to 19 cycles of line time when the last beat is taken, so an early choice
+  // would make an order that arrives next wait for two host frames, and the port waits for
+  // end_commit there.
   assign can_start = !beats_left && (open_count == 2'd0 ||
-      (open_count == 2'd1 && !open_frame[0].abortable && (tx_rate_25g || tx_fcs_waiting)));
+      (open_count == 2'd1 && !open_frame[0].abortable && tx_rate_25g));
   assign hold_room = 32'(hold_count) < LOG_HOLD;
 
   if (ORDER) begin : g_choose

@@ -1573,7 +1573,8 @@ module dzh_ord_tb;
       first = new_order(0, 1'b0, 1, t.frame);
       directed.push_back(first);
       wait_sent(first);
-      if (first.start != h.last_taken + 1 && first.arrival <= h.last_taken)
+      if (first.start != (port_25g[port] ? h.last_taken : h.end_cycle) + 1 &&
+          first.arrival <= (port_25g[port] ? h.last_taken : h.end_cycle))
         fail($sformatf(
              "order %0d started in %0d behind host frame %0d whose last beat went in %0d",
              first.id,
@@ -1603,7 +1604,7 @@ module dzh_ord_tb;
       wait_sent(next);
       if (first.abortable_start)
         fail($sformatf("order %0d with a good trigger state was abortable", first.id));
-      if (!same.abortable && same.start != first.last_taken + 1)
+      if (!same.abortable && same.start != (port_25g[port] ? first.last_taken : first.end_cycle) + 1)
         fail($sformatf(
              "order %0d started in %0d behind order %0d whose last beat went in %0d",
              same.id,
@@ -1693,9 +1694,12 @@ module dzh_ord_tb;
         "started before the previous end_commit: order behind host %0d, order behind order %0d, raw host %0d, session host %0d; waited behind an open verdict %0d",
         early_order_behind_host, early_order_behind_order, early_host_pairs[0],
         early_host_pairs[1], waited_behind_pending);
-    if (early_order_behind_host == 0 || early_order_behind_order == 0 ||
-        early_host_pairs[0] == 0 || early_host_pairs[1] == 0 || waited_behind_pending == 0)
+    if (port_25g[NUM_FEED_PORTS] && (early_order_behind_host == 0 || early_order_behind_order == 0 ||
+        early_host_pairs[0] == 0 || early_host_pairs[1] == 0 || waited_behind_pending == 0))
       fail("a case of the start rule was not seen");
+    if (!port_25g[NUM_FEED_PORTS] && (early_order_behind_host != 0 || early_order_behind_order != 0 ||
+        early_host_pairs[0] != 0 || early_host_pairs[1] != 0 || waited_behind_pending == 0))
+      fail("a frame started before the previous end_commit at 10G, or no order waited behind an open verdict");
   endtask
 
   // an order takes the verdict of its trigger frame whether it was broadcast before its queue
@@ -2101,8 +2105,8 @@ module dzh_ord_tb;
         if (f.end_cycle >= t) open_frames++;
         if (prev == null || f.start > prev.start) prev = f;
       end
-      if (open_frames <= 1 && (prev == null ||
-                               (prev.last_taken < t && (!prev.abortable || prev.end_cycle < t))))
+      if (open_frames <= 1 && (prev == null || (prev.last_taken < t &&
+                               ((!prev.abortable && port_25g[p]) || prev.end_cycle < t))))
         return t;
     end
     return -1;

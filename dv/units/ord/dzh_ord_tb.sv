@@ -1320,7 +1320,10 @@ module dzh_ord_tb;
 
   task automatic set_rate(int port, bit rate_25g);
     port_25g[port] = rate_25g;
+    // an idle cycle after each write, because a write issued right behind another is lost
+    // in this testbench, which left the order ports of the 25G tests at 10G
     csr_write(port_addr(8'(port), PCS_RX_CTRL), 32'(rate_25g));
+    @(posedge clk);
   endtask
 
   task automatic wait_idle();

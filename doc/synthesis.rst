@@ -151,10 +151,10 @@ the cells between the launch and capture points of the worst path.
      - ``book.state`` input to ``u_eval.record``
    * - dzh_risk
      - ``u_risk_unit``
-     - 353,968
-     - 478,231
-     - -7.3
-     - 52
+     - 334,491
+     - 475,909
+     - 33.5
+     - 45
      - ``dec.dec`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
@@ -196,7 +196,12 @@ slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the 
 dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
 ``risk.tx_start``, which the unit timing covers only through the assumed port delays.
 
-RISK_PARAGRAPH
+The dzh_risk row was measured by ``make synth-risk`` after the product of price and quantity
+moved into dzh_trig and the position limit terms were summed beside the view select, but before
+the decision's tag, instrument, session and side were registered in four copies in dzh_trig. It
+meets the clock by 33.5 ps, short of the 300 ps margin, on a path from the decision input to the
+first check stage. The best figure of any RTL so far is 113.6 ps, and the current RTL, with the
+copies, has not been synthesized to the end.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7

@@ -78,7 +78,8 @@ known issues say which part is missing.
   host adjustments and host frame reservations as pipeline slots, and a session hold after a host
   frame refusal.
 - Order transmission with 16-byte TX beats, per-session queues and double-buffered templates,
-  sequence and IPv4 ID allocation as soon as the previous frame can no longer be aborted,
+  sequence and IPv4 ID allocation as soon as the previous frame can no longer be aborted (at
+  25G, and after its end_commit at 10G),
   incremental checksums, ACK and window processing, host frames in session and raw mode (a session
   host frame for another port is refused and counted), the trigger verdict state carried with
   every order, the release of abortable orders from the predicted verdict time, unconfirmed
@@ -116,7 +117,7 @@ the synthesis or layout target named.
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
 | Order delayed by a host frame | at most 71 cycles against a longest host frame of 76 cycles | `ord_host_delay` |
-| Order delayed by 256-byte host frames at the top level | at most HOSTO10 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
+| Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
 | Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason except REJ_NO_STATE reached | `large_random` |
@@ -153,11 +154,12 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | RISKFIGURE |
+| dzh_risk timing margin | Worst slack 33.5 ps before placement (`make synth-risk`, 334,491 cells, 45 levels from `dec.dec` to `u_check.item_s1`), against the 300 ps margin, on the RTL before the decision fields were registered in four copies in dzh_trig. The current RTL has not been synthesized to the end. The best figure of any RTL is 113.6 ps, and three attempts have not reached the margin. |
 | dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. The alternative of keeping the twelve host TX buffers in one RAM wrapper has not been measured. |
 | Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. |
 | Formal proofs not closed | `book_wb_prove`, `rx_fifo_prove` and `host_slow_prove` are undecided, `risk_wb_prove` at the full write buffer depth times out, and the bounded `rx_fifo_bmc` fails at step 25 on a harness invariant whose cause has not been found (`dv/lists/formal.known`). The risk write buffer is proven at half depth (`risk_wb_small`) and bounded to 16 cycles at full depth, and no proof bounds the time a frame takes through the RX FIFO. |
 | Cover points not hit | REJ_NO_STATE, a packet dropped on arrival for a full line at the top level (shown by the feed unit tests only), and an order port rx_rst while frames are on its RX path (`dv/coverage/bins.known`). |
+| 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
 | Refusal of a host frame for another port | It is reported with reason REJ_NONE, because no reason code names it, and it does not make the session's refusals sticky. |

@@ -128,8 +128,8 @@ the synthesis or layout target named.
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
-| Planted test bugs | MUTANTS | `make mutants` |
-| Code and cover point coverage over `make test` | COVERAGE | `make coverage` |
+| Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
+| Code and cover point coverage over `make test` | 98.2 % of lines and 96.6 % of branches of the RTL (target 90 %), 64 of 67 cover point bins hit and the other 3 known issues | `make coverage` |
 | Formal proofs | 13 pass (10 unbounded, 3 bounded at 10 to 24 cycles), 4 undecided or timed out and 1 bounded run failing on a harness invariant, each a known issue | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin (see known issues) | `make synth-<unit>` |

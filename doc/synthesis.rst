@@ -151,11 +151,11 @@ the cells between the launch and capture points of the worst path.
      - ``book.state`` input to ``u_eval.record``
    * - dzh_risk
      - ``u_risk_unit``
-     - 334,491
-     - 475,909
-     - 33.5
-     - 45
-     - ``dec.dec`` input to ``u_check.item_s1``
+     - 338,210
+     - 476,133
+     - 280.2
+     - 41
+     - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
      - 449,194
@@ -196,12 +196,11 @@ slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the 
 dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
 ``risk.tx_start``, which the unit timing covers only through the assumed port delays.
 
-The dzh_risk row was measured by ``make synth-risk`` after the product of price and quantity
-moved into dzh_trig and the position limit terms were summed beside the view select, but before
-the decision's tag, instrument, session and side were registered in four copies in dzh_trig. It
-meets the clock by 33.5 ps, short of the 300 ps margin, on a path from the decision input to the
-first check stage. The best figure of any RTL so far is 113.6 ps, and the current RTL, with the
-copies, has not been synthesized to the end.
+The dzh_risk row was measured by ``make synth-risk`` on the current RTL, in which dzh_trig forms
+the product of price and quantity and registers the decision's tag, instrument, session and side
+in four copies, and the position limit terms are summed beside the view select. It meets the
+clock by 280.2 ps, 19.8 ps short of the 300 ps margin, on a path from a copied decision field to
+the first check stage. The same RTL without the copies gave 33.5 ps over 45 levels.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7
@@ -294,12 +293,26 @@ Run time is the sum of the stage times on a shared machine with 4 threads.
      - 0
      - 47.9
      - 3,741
+   * - dzh_mac_rx
+     - ``g_port_0_u_mac_rx``, large build
+     - 12,394
+     - 1,551.5
+     - 43.5
+     - 1,311.1
+     - 18.9
+     - 1,959.8
+     - 23.8
+     - 0
+     - 65.8
+     - 4,376
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
 
 * dzh_ts: ``make pnr PNR_UNIT=u_ts_unit``. Its final report was run again with
   ``PNR_TARGET=do-6_report`` to write ``6_dzh_final.rpt``, and the run time includes that step.
+* dzh_mac_rx: ``make pnr PNR_UNIT=g_port_0_u_mac_rx NUM_CORES=2``, after ``make synth-mac_rx``.
+  Its worst setup and hold paths start at ``line.beat`` inputs.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input

@@ -120,7 +120,7 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: the gate-level run, the layout of every unit but dzh_ts, the cover points listed
+Not yet covered: the gate-level run, the layout of every unit but dzh_ts and dzh_mac_rx, the cover points listed
 in ``dv/coverage/bins.known`` and the proofs listed in ``dv/lists/formal.known``. The runs of
 ``make test-long`` were made on an earlier tree and have not been repeated on this one.
 

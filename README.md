@@ -132,8 +132,9 @@ the synthesis or layout target named.
 | Code and cover point coverage over `make test` | 98.2 % of lines and 96.6 % of branches of the RTL (target 90 %), 64 of 67 cover point bins hit and the other 3 known issues | `make coverage` |
 | Formal proofs | 13 pass (10 unbounded, 3 bounded at 10 to 24 cycles), 4 undecided or timed out and 1 bounded run failing on a harness invariant, each a known issue | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin (see known issues) | `make synth-<unit>` |
+| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin by 19.8 ps (see known issues) | `make synth-<unit>` |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
+| Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on an earlier tree, before the changes to
 dzh_risk, dzh_trig, dzh_ord, the feed line and the RX FIFO reader of this release, and have not
@@ -154,7 +155,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | Worst slack 33.5 ps before placement (`make synth-risk`, 334,491 cells, 45 levels from `dec.dec` to `u_check.item_s1`), against the 300 ps margin, on the RTL before the decision fields were registered in four copies in dzh_trig. The current RTL has not been synthesized to the end. The best figure of any RTL is 113.6 ps, and three attempts have not reached the margin. |
+| dzh_risk timing margin | Worst slack 280.2 ps before placement (`make synth-risk`, 338,210 cells, 41 levels from a copied decision field on `dec.copy` to `u_check.item_s1`), 19.8 ps short of the 300 ps margin. Before the decision fields were registered in four copies in dzh_trig it was 33.5 ps. This is the best figure of any RTL so far, and three attempts have not reached the margin. |
 | dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. The alternative of keeping the twelve host TX buffers in one RAM wrapper has not been measured. |
 | Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. |
 | Formal proofs not closed | `book_wb_prove`, `rx_fifo_prove` and `host_slow_prove` are undecided, `risk_wb_prove` at the full write buffer depth times out, and the bounded `rx_fifo_bmc` fails at step 25 on a harness invariant whose cause has not been found (`dv/lists/formal.known`). The risk write buffer is proven at half depth (`risk_wb_small`) and bounded to 16 cycles at full depth, and no proof bounds the time a frame takes through the RX FIFO. |
@@ -167,4 +168,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
 | 25G spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add. The backlog term in dzh_pcs_rx has not been removed. |
-| Not run | The gate-level run (`make gate`), whose synthesis of the small build did not finish, the layout of every unit but dzh_ts, and `make test-long` on the current RTL. |
+| Not run | The gate-level run (`make gate`), whose synthesis of the small build did not finish, the layout of every unit but dzh_ts and dzh_mac_rx, and `make test-long` on the current RTL. |

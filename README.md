@@ -52,6 +52,12 @@ and tshark. `.ci/run` installs the packages and runs the same targets as CI.
 | `make gate` | Gate-level runs of the small build (outside CI) |
 | `make regs` | Regenerates the register package, the C header and the register tables |
 
+`.ci/run` runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
+`make mutants`. On a clean clone with an empty HOME it took 34 minutes on an 8-core machine with 8
+jobs (the default, `nproc`) and used 179 minutes of CPU time, so a 2-core machine needs at least
+90 minutes, inside the two-hour CI limit but without a wide margin. The build of the large
+top-level testbench with coverage took 13 minutes of that run.
+
 ## Features
 
 The features below are built and pass their tests. Where a feature is only partly built, the

@@ -85,16 +85,14 @@ module dzh_ord_chk
   // oldest frame still waiting for end_commit
   logic [1:0][31:0] flight_seq;
   logic [1:0]       flight_alloc;
-  logic [1:0]       flight_count;
   logic             flight_pop;
   logic [1:0]       flight_slot;
 
-  assign flight_pop  = tx_end_commit && flight_count != '0;
-  assign flight_slot = flight_count - 2'(flight_pop);
+  assign flight_pop  = tx_end_commit && open != '0;
+  assign flight_slot = open - 2'(flight_pop);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      flight_count <= '0;
       flight_alloc <= '0;
     end else begin
       if (flight_pop) begin
@@ -105,7 +103,6 @@ module dzh_ord_chk
         flight_seq[flight_slot[0]]   <= start_seq;
         flight_alloc[flight_slot[0]] <= start_alloc;
       end
-      flight_count <= flight_count + 2'(count_frame) - 2'(flight_pop);
     end
   end
 
@@ -115,7 +112,7 @@ module dzh_ord_chk
 
   a_return_whole_range :
   assert property (@(posedge clk) disable iff (rst)
-      return_valid |-> flight_count != '0 && flight_alloc[0] && tx_end_commit && tx_end_aborted
+      return_valid |-> open != '0 && flight_alloc[0] && tx_end_commit && tx_end_aborted
       && return_seq == flight_seq[0]);
 
 endmodule

@@ -331,7 +331,8 @@ package dzh_pkg;
     REJ_LINK         = 5'd12,
     REJ_SESSION_DOWN = 5'd13,
     REJ_SESSION_OFF  = 5'd14,
-    REJ_NO_STATE     = 5'd15
+    REJ_NO_STATE     = 5'd15,
+    REJ_WRONG_PORT   = 5'd16
   } dzh_reject_e;
 
   typedef enum logic {

@@ -45,5 +45,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# unit instances bring thousands of interface pins, more than two-track spacing fits on the die edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # sign-off figures per corner, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(DZH_ROOT)/syn/pnr_final.tcl

@@ -107,9 +107,35 @@ module dzh_risk_wb_proof
     end
   end
 
+  // Invariants over the writes each copy still lacks and the entries in use. Together they are
+  // inductive: a copy not read writes one entry per cycle, a read goes to the copy with fewer
+  // writes waiting, and the bucket refills by two, so waiting writes and tokens trade one for one.
+  localparam int COUNT_W = $clog2(WB_DEPTH + 1) + 1;
+
+  logic [COUNT_W-1:0] waiting  [2];
+  logic [COUNT_W-1:0] occupied;
+  logic [COUNT_W-1:0] behind;
+
+  always_comb begin
+    waiting[0] = '0;
+    waiting[1] = '0;
+    occupied   = '0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      waiting[0] += COUNT_W'(u_bank.pending[e][0]);
+      waiting[1] += COUNT_W'(u_bank.pending[e][1]);
+      occupied += COUNT_W'(|u_bank.pending[e]);
+    end
+    behind = waiting[0] > waiting[1] ? waiting[0] : waiting[1];
+  end
+
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       assert (!overflow);
+      assert (tokens >= TOKEN_W'(2) && tokens <= TOKEN_W'(TOKENS));
+      assert (busy || u_bank.pending == '0);
+      assert (int'(waiting[0]) + int'(waiting[1]) + int'(tokens) <= TOKENS + 2);
+      assert (2 * int'(behind) + int'(tokens) <= TOKENS + 3);
+      assert (int'(occupied) <= WB_DEPTH - 1);
     end
   end
 

@@ -6,13 +6,13 @@ bmc
 [options]
 small: mode prove
 prove: mode prove
-prove: timeout 120
+prove: depth 3
 bmc: mode bmc
 bmc: depth 16
 
 [engines]
 small: abc pdr
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 
 [script]

@@ -13,3 +13,16 @@ bind dzh_risk dzh_risk_chk u_risk_chk (
     .commit        (commit),
     .init_done     (venue_init_done)
 );
+
+bind dzh_risk_bank dzh_risk_bank_chk #(
+    .BANK    (BANK),
+    .WB_DEPTH(WB_DEPTH)
+) u_bank_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .sweep   (sweep),
+    .rd_en   (rd_en),
+    .commit  (commit),
+    .pending (pending),
+    .overflow(overflow)
+);

@@ -40,6 +40,37 @@ The next prefetch of the same tag replaces the entry, so a decision must come be
 prefetch of the message sixteen places later, and one tag must not be prefetched twice within
 three cycles. Tags that advance once per message meet both rules.
 
+Inside ``dzh_t2t`` the decision interface keeps every one of these rules, so ``REJ_NO_STATE``
+cannot be produced from the ports and is kept only as a defensive check. The units upstream
+guarantee the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Guarantee
+     - Reason
+   * - A decision follows a lookup hit of its own message, names the instrument of that lookup
+       and carries the tag of its prefetch.
+     - dzh_trig evaluates a rule only for a hit and takes instr from the matching hash slot.
+   * - A decision comes at least 3 cycles after its prefetch.
+     - The prefetch leaves in cycle K + 3 and the decision in cycle X + 6, with X at or after K
+       (cycles as in the rule evaluation part).
+   * - The next prefetch of the same tag comes at least 12 cycles after the decision.
+     - Tags count message starts, at most one message starts per cycle, and a message has landed
+       all its fields by the start of the next one. The message sixteen starts later therefore
+       lands its key no earlier than cycle X + 15.
+   * - No prefetch has ``hit`` set in the first NUM_INSTR / 4 cycles after ``core_rst``.
+     - The book sweeps its buckets invalid for NUM_INSTR / 4 cycles, as long as the risk sweep,
+       and looks up no key and serves no table write until its sweep ends.
+   * - No decision after ``core_rst`` belongs to a prefetch made before it.
+     - Feed, book and trig are reset by the same ``core_rst``.
+
+Under these guarantees the entry of a decision's tag was last written by the decision's own
+prefetch, which found the sweep ended and had ``hit`` set, and its fill has completed 3 cycles
+later. ``risk_prefetch_prove`` shows that every decision then finds its entry ready, and the
+bound checker asserts the same and that no reject carries ``REJ_NO_STATE``.
+
 The limit profile is read once, at prefetch. A write of a limit profile, or a change of an
 instrument's profile index, applies to decisions whose prefetch comes after the write is
 acknowledged. A decision prefetched earlier may still use the old profile, which it sees whole.

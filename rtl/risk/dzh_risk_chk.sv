@@ -5,6 +5,7 @@ module dzh_risk_chk
     input logic                                     clk,
     input logic                                     rst,
     input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions     [NUM_VENUES],
+    input risk_view_t                               slot_view     [NUM_VENUES][MSG_SLOTS],
     input dzh_order_t       [  RISK_LANES-1:0]      order,
     input dzh_reject_t                              reject        [RISK_LANES],
     input logic             [NUM_SESSIONS-1:0][2:0] room,
@@ -132,6 +133,28 @@ module dzh_risk_chk
       a_no_commit_in_sweep :
       assert property (@(posedge clk) disable iff (rst) !init_done[v] |-> !committed);
     end
+  end
+
+  // Prefetch contract. A decision that keeps the prefetch rules of the decision interface
+  // finds its entry ready, so REJ_NO_STATE is never chosen. Only a test that breaks those rules
+  // on purpose turns both checks off, with +prefetch_contract_off, because every risk test
+  // shares one build.
+  bit prefetch_kept;
+
+  initial prefetch_kept = !$test$plusargs("prefetch_contract_off");
+
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_prefetch
+    for (genvar s = 0; s < MSG_SLOTS; s++) begin : g_slot
+      a_decision_state :
+      assert property (@(posedge clk) disable iff (rst || !prefetch_kept)
+          decisions[v][s].valid |-> slot_view[v][s].ok);
+    end
+  end
+
+  for (genvar l = 0; l < RISK_LANES; l++) begin : g_no_state
+    a_no_state :
+    assert property (@(posedge clk) disable iff (rst || !prefetch_kept)
+        reject[l].valid |-> reject[l].reason != REJ_NO_STATE);
   end
 
 endmodule

@@ -2,6 +2,7 @@ bind dzh_risk dzh_risk_chk u_risk_chk (
     .clk           (clk),
     .rst           (rst),
     .decisions     (dec.dec),
+    .slot_view     (slot_view),
     .order         (risk.order),
     .reject        (hostq.reject),
     .room          (u_check.u_session.room),

@@ -278,12 +278,29 @@ printed with its result. Work directories are written to ``build/formal``.
        depth, because the buffer only compares whole indices.
      - Commits of all three lanes and reads follow the load contract below. Commits to other
        banks are free. The sweep runs only before the first commit or read.
-     - The bank never raises ``overflow``.
-     - unbounded (undecided), 16 cycles
+     - The bank never raises ``overflow``. For the induction step the harness also asserts, with
+       a bucket of size B and a buffer of D entries, that the bucket holds 2 to B tokens, that no
+       entry is in use before the first commit or read, that the writes waiting in both copies
+       plus the tokens are at most B + 2, that twice the writes waiting in the copy further
+       behind plus the tokens are at most B + 3, and that at most D - 1 entries are in use.
+     - unbounded, 16 cycles
    * - ``risk_wb_small``
      - As ``risk_wb_prove`` with WB_DEPTH = 4, a bucket of 4 and at most 8 instruments.
      - As above.
      - As above.
+     - unbounded
+   * - ``risk_prefetch_prove``
+     - ``dzh_risk_instr`` of the small build (16 tags, a sweep of 512 cycles), RAM read data free.
+     - Prefetches, host instrument requests, commits, limit requests and decisions are free
+       except for the guarantees of the decision interface in the risk part of the
+       specification (Prefetch). No prefetch has ``hit`` set in the first 512 cycles after
+       reset. The last prefetch of a decision's tag since reset had ``hit`` set, named the
+       decision's instrument and came at least 3 cycles earlier. The four copies of a decision
+       are equal.
+     - Every decision finds its entry ready, so ``dzh_risk_check``, which gives
+       ``REJ_NO_STATE`` only to a decision whose entry is not ready, never gives it. The
+       harness also asserts that its count of cycles since reset equals the sweep count, and
+       that the entry, the fill stages and the ready flag of each tag follow its last prefetch.
      - unbounded
    * - ``rx_fifo_prove``, ``rx_fifo_bmc``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
@@ -303,15 +320,18 @@ per copy) and every read costs one. The bucket gains two tokens per cycle up to 
 cycle may not cost more than the tokens it holds. The size is 4 in ``copy_pair`` and ``risk_wb_small``, and 8 in
 ``risk_wb_prove`` and ``risk_wb_bmc``. ``a_bank_load`` in ``dzh_risk_chk`` checks the same contract with a bucket of 8 for
 every bank of both venues in simulation, counting every prefetch as a read of its bank, and
-``a_no_commit_in_sweep`` checks that no commit arrives before the sweep ends. That the risk side
-keeps the contract in all traffic is not proven.
+``a_no_commit_in_sweep`` checks that no commit arrives before the sweep ends. ``dzh_risk_bank_chk``
+keeps the bucket of the reads and commits that each bank sees and checks it together with the
+``risk_wb_prove`` invariants. That the risk side keeps the contract in all traffic is not proven.
 
 Results
 ~~~~~~~
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
-took about 4 min in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
-in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
+took about 4 min in all. The ``risk_prefetch_prove`` and ``risk_wb_prove`` rows are from a later
+run of the four risk proofs alone, also with two jobs. The k-induction proofs use an induction
+depth of 3 or 4 cycles, 6 cycles in the book attempt and 8 steps of the global clock in the RX FIFO
+attempt.
 
 .. list-table::
    :header-rows: 1
@@ -392,11 +412,16 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - depth 16
      - PASS
      - 18 s
-   * - ``risk_wb_prove``
-     - abc pdr
+   * - ``risk_prefetch_prove``
+     - smtbmc bitwuzla
      - unbounded
-     - TIMEOUT, known issue
-     - 122 s
+     - PASS
+     - 87 s
+   * - ``risk_wb_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 4 s
    * - ``risk_wb_small``
      - abc pdr
      - unbounded
@@ -413,7 +438,7 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - UNKNOWN, known issue
      - 19 s
 
-Four proofs do not close and one bounded run fails. All five are listed in
+Three proofs do not close and one bounded run fails. All four are listed in
 ``dv/lists/formal.known``. In ``host_slow_prove`` the harness has no invariant yet that ties the
 rows in use to the lengths of the frames queued for the host, so the induction step fails on the row
 count. In ``book_wb_prove`` the induction step fails. In its counterexample a host state write is
@@ -427,10 +452,12 @@ the other still writes or reads, which the harness invariants do not yet describ
 runs the same harness for 40 steps of the global clock from reset and fails at step 25 on one of the
 invariants added for the induction step (after five cycles of the writer in its restart state, the
 core side no longer sees ``write_active``). Whether the invariant or the FIFO is wrong has not been
-diagnosed, so the FIFO properties hold only for the first 24 steps. In ``risk_wb_prove``, ``abc
-pdr`` does not finish within its time-out of 120 s, and k-induction with invariants on the writes
-waiting per copy did not close either. ``risk_wb_bmc`` covers the same property for 16 cycles from
-reset, and ``risk_wb_small`` proves it at half the buffer depth.
+diagnosed, so the FIFO properties hold only for the first 24 steps.
+
+``risk_prefetch_prove`` was also run once with each of its two timing assumptions relaxed by one
+cycle (a decision 2 cycles after its prefetch, and a hit in the last cycle of the sweep). Both runs
+ended in a failed induction step. ``risk_wb_bmc`` run with WB_DEPTH = 4 and a bucket of 8 fails at
+step 3 on ``overflow``.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather
@@ -507,6 +534,14 @@ tests with ``--assert``.
    * - ``dzh_risk_chk``
      - ``a_write_buffer`` (no bank raises its overflow flag), ``a_bank_load`` and
        ``a_no_commit_in_sweep`` (the load contract of the ``risk_wb`` proofs).
+       ``a_decision_state`` (every decision finds its entry ready, as in
+       ``risk_prefetch_prove``) and ``a_no_state`` (no reject carries ``REJ_NO_STATE``). A test
+       whose decisions break the prefetch rules on purpose turns these two off with
+       ``+prefetch_contract_off``.
+   * - ``dzh_risk_bank_chk``
+     - ``a_load``, ``a_sweep_idle`` and ``a_overflow`` (the harness contract and property of the
+       ``risk_wb`` proofs on each bank's own reads and commits), and ``a_tokens``,
+       ``a_waiting``, ``a_behind`` and ``a_occupied`` (the invariants of ``risk_wb_prove``).
    * - ``dzh_ord_chk``
      - ``a_alloc_covers_frame`` and ``a_return_whole_range``: an allocation covers exactly its
        frame, and a return after an abort gives back exactly the range of the frame in flight.

@@ -329,7 +329,7 @@ Results
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
 took about 4 min in all. The ``risk_prefetch_prove`` and ``risk_wb_prove`` rows are from a later
-run of the four risk proofs alone, also with two jobs. The k-induction proofs use an induction
+run of the four risk proofs alone, also with two jobs, at a load of about 20. The k-induction proofs use an induction
 depth of 3 or 4 cycles, 6 cycles in the book attempt and 8 steps of the global clock in the RX FIFO
 attempt.
 
@@ -416,12 +416,12 @@ attempt.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 87 s
+     - 99 s
    * - ``risk_wb_prove``
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 4 s
+     - 6 s
    * - ``risk_wb_small``
      - abc pdr
      - unbounded

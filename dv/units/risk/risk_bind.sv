@@ -2,6 +2,7 @@ bind dzh_risk dzh_risk_chk u_risk_chk (
     .clk           (clk),
     .rst           (rst),
     .decisions     (dec.dec),
+    .slot_view     (slot_view),
     .order         (risk.order),
     .reject        (hostq.reject),
     .room          (u_check.u_session.room),
@@ -12,4 +13,17 @@ bind dzh_risk dzh_risk_chk u_risk_chk (
     .host_pre_instr(table_index[INSTR_W-1:0]),
     .commit        (commit),
     .init_done     (venue_init_done)
+);
+
+bind dzh_risk_bank dzh_risk_bank_chk #(
+    .BANK    (BANK),
+    .WB_DEPTH(WB_DEPTH)
+) u_bank_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .sweep   (sweep),
+    .rd_en   (rd_en),
+    .commit  (commit),
+    .pending (pending),
+    .overflow(overflow)
 );

@@ -253,11 +253,16 @@ printed with its result. Work directories are written to ``build/formal``.
      - Both writers keep the contract that the ``recq`` proofs assume.
      - unbounded
    * - ``host_slow_prove``
-     - ``dzh_host_slow_port`` with 64 rows and 4 frames.
-     - Frame beats, verdicts and host reads are free. The host finishes only a frame it was
-       offered.
+     - ``dzh_host_slow_port`` with 64 rows and 4 frames. Frame data is tied to zero, because
+       capacity depends only on control.
+     - A beat starts a frame exactly when no frame is open, as ``a_slow_first`` in
+       ``dzh_parse_chk`` checks. Beats, verdicts and host reads are otherwise free. The host
+       finishes only a frame it was offered.
      - The row write queue never holds more than two rows, and rows and frames stay within their
-       capacity.
+       capacity. The queued frames hold the rows from ``free_ptr`` on, each starting at its row
+       field and holding as many rows as its length needs, directly after the frame before, and
+       the last ends where the frame being packed begins. A frame's rows are therefore never
+       lost, shared with another frame or freed twice.
      - unbounded
    * - ``book_wb_prove``
      - ``dzh_book`` of the small build, with RAM read data free in every cycle.
@@ -350,8 +355,8 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
    * - ``host_slow_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 3 s
+     - PASS
+     - 28 s
    * - ``host_writers_large``
      - smtbmc bitwuzla
      - unbounded

@@ -3,7 +3,7 @@ prove
 
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -11,6 +11,8 @@ smtbmc bitwuzla
 [script]
 read_slang dzh_pkg.sv dzh_ram_sp_free.sv dzh_ram_1r1w.sv dzh_host_slow_port.sv dzh_host_slow_proof.sv --top dzh_host_slow_proof
 prep -top dzh_host_slow_proof
+memory_map
+opt_clean
 
 [files]
 dzh_host_slow_proof.sv

@@ -52,14 +52,36 @@ bind dzh_host dzh_host_chk u_chk (
 );
 
 bind dzh_host_slow_port dzh_host_slow_chk #(
-    .ROWS  (ROWS),
-    .FRAMES(FRAMES)
+    .ROWS   (ROWS),
+    .FRAMES (FRAMES),
+    .frame_t(frame_t)
 ) u_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .queue_count(queue_count),
-    .queue_push (queue_push),
-    .queue_pop  (queue_pop),
-    .rows_used  (rows_used),
-    .frame_count(frame_count)
+    .clk          (clk),
+    .rst          (rst),
+    .beat_valid   (beat.valid),
+    .beat_last    (beat.last),
+    .in_valid     (in_valid),
+    .in_first     (in_first),
+    .in_last      (in_last),
+    .in_frame     (in_frame),
+    .align_valid  (align_valid),
+    .align_first  (align_first),
+    .align_last   (align_last),
+    .align_count  (align_count),
+    .fill         (fill),
+    .length       (length),
+    .frame_dropped(frame_dropped),
+    .frame_end    (frame_end),
+    .frame_keep   (frame_keep),
+    .frame_start  (frame_start),
+    .write_ptr    (write_ptr),
+    .free_ptr     (free_ptr),
+    .queue_count  (queue_count),
+    .queue_push   (queue_push),
+    .queue_pop    (queue_pop),
+    .rows_used    (rows_used),
+    .frames       (frames),
+    .frame_head   (frame_head),
+    .frame_tail   (frame_tail),
+    .frame_count  (frame_count)
 );

@@ -268,7 +268,11 @@ printed with its result. Work directories are written to ``build/formal``.
      - ``dzh_book`` of the small build, with RAM read data free in every cycle.
      - Messages, CSR and table requests are free, except that no key lands in the second cycle
        after a cycle with ``msg.stall`` high.
-     - Every push into a bank write buffer finds a free entry.
+     - Every push into a bank write buffer finds a free entry. For every bank, the entries in use,
+       the updates and state writes that the stall rule counts for the bank, and the keys the
+       feed can still show never exceed the eight entries. The feed can show a key in the next
+       cycle unless ``msg.stall`` was high in the last one, and in the cycle after unless it is
+       high now.
      - unbounded
    * - ``copy_pair_prove``, ``copy_pair_bmc``
      - ``dzh_copy_pair`` with 4 entries, 4 rows and 1-bit data, and an owner buffer that pushes
@@ -330,8 +334,8 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
    * - ``book_wb_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 17 s
+     - PASS
+     - 10 s
    * - ``copy_pair_bmc``
      - smtbmc bitwuzla
      - depth 24
@@ -356,7 +360,7 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - smtbmc bitwuzla
      - unbounded
      - PASS
-     - 28 s
+     - 22 s
    * - ``host_writers_large``
      - smtbmc bitwuzla
      - unbounded

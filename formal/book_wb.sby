@@ -3,7 +3,7 @@ prove
 
 [options]
 mode prove
-depth 6
+depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -60,10 +60,23 @@ module dzh_book_wb_proof
     end
   end
 
+  // Entries in use, the pushes the stall rule counts for the bank, and the keys the feed can still
+  // show (next cycle unless msg.stall was high last cycle, and the cycle after unless it is high
+  // now) never exceed the buffer. A push is counted before it lands, so it always finds room.
+  logic [BANKS-1:0][5:0] bank_demand;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_demand[b] = 6'(u_book.bank_occupancy[b]) + 6'(u_book.known_bank[b]) +
+          6'(u_book.unknown_bank) + 6'(!stall_q[0]) + 6'(!msg.stall);
+    end
+  end
+
   // every push finds a free entry or one of its own row
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       for (int b = 0; b < BANKS; b++) begin
+        assert (int'(bank_demand[b]) <= ENTRIES);
         assert (int'(u_book.bank_occupancy[b]) <= ENTRIES);
         if (u_book.bank_push[b]) begin
           assert (int'(u_book.bank_occupancy[b]) < ENTRIES);

@@ -27,7 +27,6 @@ module dzh_book
   localparam logic [14:0] INSTR_LIMIT = 15'(NUM_INSTR);
   localparam logic [14:0] BUCKET_LIMIT = 15'(HASH_BUCKETS);
   localparam logic [1:0] VENUE_INDEX = 2'(VENUE);
-  localparam logic [WB_COUNT_W-1:0] HOST_WRITE_ROOM = WB_COUNT_W'(WB_ENTRIES - 4);
   localparam logic [WB_COUNT_W+1:0] STALL_LIMIT = (WB_COUNT_W + 2)'(WB_ENTRIES - STALL_SLACK);
   // cycles a table request may wait for a free slot before the feed is held for it
   localparam int HOST_PATIENCE = 16;
@@ -295,19 +294,20 @@ module dzh_book
       snap.op inside {BOOK_OP_BID, BOOK_OP_ASK, BOOK_OP_TRADE, BOOK_OP_QUOTE};
 
   // host table requests, held until served
-  logic              host_mine;
-  logic              host_in_range;
-  logic              host_is_state;
-  logic              host_state_busy;
-  logic              host_state_room;
-  logic              state_host_read;
-  logic              state_host_done;
-  logic              state_host_read_q;
-  logic [       1:0] state_host_bank_q;
-  logic              range_done;
-  logic              host_accept;
-  logic              response_ack;
-  logic [TBL_DW-1:0] response_data;
+  logic                  host_mine;
+  logic                  host_in_range;
+  logic                  host_is_state;
+  logic                  host_state_busy;
+  logic                  host_state_room;
+  logic [WB_COUNT_W+1:0] host_bank_count;
+  logic                  state_host_read;
+  logic                  state_host_done;
+  logic                  state_host_read_q;
+  logic [           1:0] state_host_bank_q;
+  logic                  range_done;
+  logic                  host_accept;
+  logic                  response_ack;
+  logic [    TBL_DW-1:0] response_data;
 
   assign host_mine = tbl.req.valid && tbl.req.index[15:14] == VENUE_INDEX &&
       dzh_table_e'(tbl.req.table_id) inside {TBL_HASH0, TBL_HASH1, TBL_BOOK_STATE};
@@ -337,7 +337,7 @@ module dzh_book
   // its instrument. The state that message read is replaced by the written one, so the update
   // lands on the new state and never writes back a copy of the old one.
   assign host_state_busy = state_valid && state_instr == INSTR_W'(host_entry);
-  assign host_state_room = bank_occupancy[host_entry[1:0]] <= HOST_WRITE_ROOM;
+  assign host_state_room = host_bank_count < STALL_LIMIT;
   assign state_host_read = host_valid && init_done && host_in_range && host_is_state &&
       !host_write && !lookup_hit;
   assign state_host_write = host_valid && init_done && host_in_range && host_is_state &&
@@ -462,6 +462,18 @@ module dzh_book
         stall_next = 1'b1;
       end
     end
+  end
+
+  // A host state write takes a bank entry that the stall rule did not count when it let the keys
+  // in flight through, so it is granted only while the bank's count including the write stays
+  // within the stall limit. Every lookup result is counted, hit or not, to keep the lookup
+  // compare off the write path.
+  always_comb begin
+    host_bank_count = (WB_COUNT_W + 2)'(bank_occupancy[host_entry[1:0]]) +
+        (WB_COUNT_W + 2)'(result_valid) +
+        (WB_COUNT_W + 2)'(state_valid && state_instr[1:0] == host_entry[1:0]) +
+        (WB_COUNT_W + 2)'(pending_valid && pending_instr[1:0] == host_entry[1:0]) +
+        (WB_COUNT_W + 2)'(unknown_bank);
   end
 
   always_ff @(posedge clk) begin

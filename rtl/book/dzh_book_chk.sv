@@ -21,6 +21,8 @@ module dzh_book_chk
     input logic                              pending_fire,
     input logic [    BANKS-1:0]              bank_push,
     input logic [    BANKS-1:0][COUNT_W-1:0] bank_occupancy,
+    input logic [    BANKS-1:0][        2:0] known_bank,
+    input logic [          2:0]              unknown_bank,
     input logic                              stall
 );
 
@@ -58,8 +60,20 @@ module dzh_book_chk
   a_pending_alone :
   assert property (!(state_valid && pending_valid));
 
+  // Entries in use, the pushes the stall rule counts, and the keys the feed can still show (next
+  // cycle unless stall was high last cycle, the cycle after unless it is high now) fit the buffer.
+  logic stall_last;
+
+  always_ff @(posedge clk) begin
+    stall_last <= stall;
+  end
+
   // write buffers never overflow
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_bank_demand :
+    assert property (32'(bank_occupancy[b]) + 32'(known_bank[b]) + 32'(unknown_bank) +
+        32'(!stall_last) + 32'(!stall) <= WB_ENTRIES);
+
     a_push_has_room :
     assert property (bank_push[b] |-> 32'(bank_occupancy[b]) < WB_ENTRIES);
 

@@ -19,5 +19,7 @@ bind dzh_book dzh_book_chk #(
     .pending_fire  (pending_fire),
     .bank_push     (bank_push),
     .bank_occupancy(bank_occupancy),
+    .known_bank    (known_bank),
+    .unknown_bank  (unknown_bank),
     .stall         (stall)
 );

@@ -1129,6 +1129,47 @@ module dzh_book_trig_tb;
     if (stall_cycles_seen == 0) fail("the book never stalled");
   endtask
 
+  task automatic test_host_pressure();
+    // State writes to one bank while its keys land in every cycle, so a write can meet a bank
+    // whose buffer the keys in flight will fill. The written instruments are outside the stream.
+    localparam int PRESSED = 32;
+    int first;
+    int written;
+    for (int i = 0; i < NUM_INSTR; i++) instrument_rule[i] = (i / 4) % 32;
+    make_keys(NUM_INSTR / 8, 4, 1, 0);
+    for (int r = 0; r < 32; r++) begin
+      rule_model[r] = always_rule(r % 8);
+      rule_model[r].price_src = 4'd8;
+      write_rule(r, rule_model[r]);
+    end
+    write_dirty_buckets();
+    length_min = 8;
+    length_max = 8;
+    key_first  = 1'b1;
+    for (int k = 0; k < 3000; k++) add_random_message(key_pool[k%key_pool.size()]);
+    model_stream();
+
+    first        = NUM_INSTR / 2 + 1;
+    written      = 0;
+    stream_rate  = 16.0;
+    stream_avail = 0.0;
+    streaming    = 1'b1;
+    fork
+      while (streaming) begin
+        int instr;
+        instr = first + 4 * (written % PRESSED);
+        book_model[instr] = random_state();
+        table_write(TBL_BOOK_STATE, instr, encode_state(book_model[instr]));
+        written++;
+      end
+      while (streaming) step();
+    join
+    steps(40);
+    check_state(first, PRESSED, 4);
+    $display("%0d state writes under same-bank keys", written);
+    if (written < 2 * PRESSED) fail("too few state writes under traffic");
+  endtask
+
   task automatic test_conditions();
     value_spread = 4;
     for (int i = 0; i < NUM_INSTR; i++) instrument_rule[i] = i % 200;
@@ -1825,6 +1866,7 @@ module dzh_book_trig_tb;
       "host":              test_host();
       "reset_mid":         test_reset_mid();
       "host_traffic":      test_host_traffic();
+      "host_pressure":     test_host_pressure();
       default:             fail({"unknown test ", test_name});
     endcase
     if (!traffic_check) check_results();

@@ -253,17 +253,26 @@ printed with its result. Work directories are written to ``build/formal``.
      - Both writers keep the contract that the ``recq`` proofs assume.
      - unbounded
    * - ``host_slow_prove``
-     - ``dzh_host_slow_port`` with 64 rows and 4 frames.
-     - Frame beats, verdicts and host reads are free. The host finishes only a frame it was
-       offered.
+     - ``dzh_host_slow_port`` with 64 rows and 4 frames. Frame data is tied to zero, because
+       capacity depends only on control.
+     - A beat starts a frame exactly when no frame is open, as ``a_slow_first`` in
+       ``dzh_parse_chk`` checks. Beats, verdicts and host reads are otherwise free. The host
+       finishes only a frame it was offered.
      - The row write queue never holds more than two rows, and rows and frames stay within their
-       capacity.
+       capacity. The queued frames hold the rows from ``free_ptr`` on, each starting at its row
+       field and holding as many rows as its length needs, directly after the frame before, and
+       the last ends where the frame being packed begins. A frame's rows are therefore never
+       lost, shared with another frame or freed twice.
      - unbounded
    * - ``book_wb_prove``
      - ``dzh_book`` of the small build, with RAM read data free in every cycle.
      - Messages, CSR and table requests are free, except that no key lands in the second cycle
        after a cycle with ``msg.stall`` high.
-     - Every push into a bank write buffer finds a free entry.
+     - Every push into a bank write buffer finds a free entry. For every bank, the entries in use,
+       the updates and state writes that the stall rule counts for the bank, and the keys the
+       feed can still show never exceed the eight entries. The feed can show a key in the next
+       cycle unless ``msg.stall`` was high in the last one, and in the cycle after unless it is
+       high now.
      - unbounded
    * - ``copy_pair_prove``, ``copy_pair_bmc``
      - ``dzh_copy_pair`` with 4 entries, 4 rows and 1-bit data, and an owner buffer that pushes
@@ -345,8 +354,8 @@ attempt.
    * - ``book_wb_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 17 s
+     - PASS
+     - 10 s
    * - ``copy_pair_bmc``
      - smtbmc bitwuzla
      - depth 24
@@ -370,8 +379,8 @@ attempt.
    * - ``host_slow_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 3 s
+     - PASS
+     - 22 s
    * - ``host_writers_large``
      - smtbmc bitwuzla
      - unbounded

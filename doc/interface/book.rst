@@ -151,8 +151,8 @@ state after every update made up to that cycle, which is the state some message 
 instrument saw or will see.
 
 A state write is placed in the write buffer in a cycle with no update, with no message of the same
-instrument in the cycle after its lookup hit, and with four free entries in the write buffer of its
-bank. When the message of that instrument whose state was read last is still open, its update is
+instrument in the cycle after its lookup hit, and only while the entries in use in its bank, every
+key in the lookup pipeline and the updates waiting for that bank number at most four. When the message of that instrument whose state was read last is still open, its update is
 made on the written state instead of the state it read. Every message therefore sees either the
 whole state before the write or the whole written state with the updates of later messages, and
 no update that began before the write can undo it.
@@ -166,7 +166,8 @@ because dzh_trig serves them in a cycle with no lookup hit. Once INIT_DONE is se
 TBL_HASH0, TBL_HASH1, TBL_BOOK_STATE or TBL_RULE of the venue is acknowledged no later than
 40 cycles after its request cycle, whatever the traffic. In the worst case the feed is held from
 17 cycles after the request, the last key lands two cycles later, the pipeline is empty four
-cycles after that and the write buffer has drained to four entries within four more cycles.
+cycles after that and the write buffer has drained to three entries (four with an update waiting
+for its message end) within five more cycles.
 
 The hold costs the messages of the venue a few cycles of delay, so triggers that meet a held
 table access are late by that much. A request served within its first 16 cycles, as in a feed

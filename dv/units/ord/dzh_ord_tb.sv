@@ -381,44 +381,89 @@ module dzh_ord_tb;
 
   // host buses
 
+  // Requests go through the clocking block. Verilator 5.052 commits the nonblocking assignments
+  // of an inlined task in source order rather than in the order they ran, so with a plain
+  // assignment the clear of one csr_write beat the request of the next call from the same line.
+  // The tasks wait on posedge clk, because the clocking event fires after the processes woken by
+  // that edge, and @ on it from such a process returns in the same time step.
+  dzh_csr_req_t csr_drive;
+  dzh_tbl_req_t tbl_drive;
+
+  assign u_csr.req = csr_drive;
+  assign u_tbl.req = tbl_drive;
+
+  clocking host_cb @(posedge clk);
+    output csr_drive;
+    output tbl_drive;
+  endclocking
+
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_csr.req.valid)
+  );
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_tbl.req.valid)
+  );
+
+  task automatic host_align();
+    if (clk !== 1'b1) @(posedge clk);
+  endtask
+
   task automatic csr_write(logic [15:0] addr, logic [31:0] data);
-    u_csr.req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    host_align();
+    host_cb.csr_drive <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    u_csr_monitor.issue();
     @(posedge clk);
-    u_csr.req <= '0;
+    host_cb.csr_drive <= '0;
   endtask
 
   task automatic csr_read(logic [15:0] addr, output logic [31:0] data);
-    u_csr.req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    host_align();
+    host_cb.csr_drive <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    u_csr_monitor.issue();
     @(posedge clk);
-    u_csr.req <= '0;
+    host_cb.csr_drive <= '0;
     @(posedge clk);
     @(negedge clk);
     data = u_csr.rdata[CSR_T_ORD];
     @(posedge clk);
   endtask
 
+  // the ack is sampled at the falling edge of each cycle from the request cycle on
   task automatic tbl_access(dzh_table_e table_id, int index, bit write, logic [255:0] wdata,
                             output logic [255:0] rdata);
     int waited;
-    u_tbl.req <= '{
+    bit acked;
+    host_align();
+    host_cb.tbl_drive <= '{
         valid: 1'b1,
         write: write,
         table_id: table_id,
         index: 16'(index),
         wdata: wdata
     };
+    u_tbl_monitor.issue();
+    @(negedge clk);
+    acked = u_tbl.rsp[TBL_T_ORD].ack;
+    rdata = u_tbl.rsp[TBL_T_ORD].rdata;
     @(posedge clk);
-    u_tbl.req <= '0;
+    host_cb.tbl_drive <= '0;
     waited = 0;
-    while (!u_tbl.rsp[TBL_T_ORD].ack) begin
+    while (!acked) begin
+      @(negedge clk);
+      acked = u_tbl.rsp[TBL_T_ORD].ack;
+      rdata = u_tbl.rsp[TBL_T_ORD].rdata;
       @(posedge clk);
       waited++;
-      if (waited > 200) begin
+      if (!acked && waited > 200) begin
         fail($sformatf("no table ack for table %0d index %0d", table_id, index));
         return;
       end
     end
-    rdata = u_tbl.rsp[TBL_T_ORD].rdata;
   endtask
 
   task automatic write_session(int session);
@@ -1320,10 +1365,7 @@ module dzh_ord_tb;
 
   task automatic set_rate(int port, bit rate_25g);
     port_25g[port] = rate_25g;
-    // an idle cycle after each write, because a write issued right behind another is lost
-    // in this testbench, which left the order ports of the 25G tests at 10G
     csr_write(port_addr(8'(port), PCS_RX_CTRL), 32'(rate_25g));
-    @(posedge clk);
   endtask
 
   task automatic wait_idle();
@@ -2492,8 +2534,8 @@ module dzh_ord_tb;
     segment_verdict_due = -1;
     for (int p = 0; p < NUM_FEED_PORTS; p++) next_frame_id[p] = $urandom_range(0, 65535);
     clear_model();
-    u_csr.req = '0;
-    u_tbl.req = '0;
+    csr_drive = '0;
+    tbl_drive = '0;
     u_ts.now = '0;
     txi_first_take = -1;
 
@@ -2568,6 +2610,7 @@ module dzh_ord_tb;
              status_count[TXS_ABORTED], status_count[TXS_UNCONFIRMED]);
     $display("orders %0d sent %0d logged %0d host frames %0d", next_order_id, sent_orders,
              logged_orders, host_frames.size());
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -1,4 +1,5 @@
 -f rtl/dzh_t2t_large.f
 rtl/ord/dzh_ord_chk.sv
+dv/lib/dzh_req_monitor.sv
 dv/units/ord/dzh_ord_bind.sv
 dv/units/ord/dzh_ord_tb.sv

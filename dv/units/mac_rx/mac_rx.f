@@ -10,4 +10,5 @@ rtl/mac_rx/dzh_mac_rx_chk.sv
 dv/lib/dzh_crc_model_pkg.sv
 dv/units/mac_rx/bind_mac_rx.sv
 +incdir+dv/lib
+dv/lib/dzh_req_monitor.sv
 dv/units/mac_rx/tb_mac_rx.sv

@@ -290,7 +290,7 @@ module tb_mac_rx;
   initial begin
     logic [31:0] value;
     rst = 1'b1;
-    csr.req = '0;
+    csr_drive = '0;
     line.beat = '0;
     line.link = '0;
     repeat (4) @(posedge clk);
@@ -322,6 +322,7 @@ module tb_mac_rx;
     if (reason_count[r] < 10) fail($sformatf("reason %0d seen %0d times", r, reason_count[r]));
     if (open_frames.size() != 0 || verdict_wait.size() != 0) fail("frames without a verdict");
     $display("verdicts per reason: %p", reason_count);
+    errors += u_csr_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -12,4 +12,5 @@ rtl/parse/dzh_parse.sv
 rtl/parse/dzh_parse_chk.sv
 dv/units/parse/bind_parse.sv
 +incdir+dv/lib
+dv/lib/dzh_req_monitor.sv
 dv/units/parse/tb_parse.sv

@@ -466,25 +466,44 @@ module tb_parse;
 
   `include "dzh_csr_tasks.svh"
 
+  dzh_tbl_req_t tbl_drive;
+
+  assign tbl.req = tbl_drive;
+
+  clocking tbl_cb @(posedge clk);
+    output tbl_drive;
+  endclocking
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(tbl.req.valid)
+  );
+
+  // the ack is sampled at the falling edge, and must come in the cycle after the request
   task automatic tbl_access(input bit write, input int index, input logic [255:0] data,
                             output logic [255:0] rdata);
     int wait_cycles = 0;
-    tbl.req <= '{
+    if (clk !== 1'b1) @(posedge clk);
+    tbl_cb.tbl_drive <= '{
         valid: 1'b1,
         write: write,
         table_id: TBL_FILTER,
         index: TBL_IDX_W'(index),
         wdata: data
     };
+    u_tbl_monitor.issue();
     @(posedge clk);
-    tbl.req <= '0;
+    tbl_cb.tbl_drive <= '0;
+    @(negedge clk);
     while (tbl.rsp[TBL_T_PARSE+index/16].ack !== 1'b1 && wait_cycles < 20) begin
-      @(posedge clk);
+      @(negedge clk);
       wait_cycles++;
     end
     if (wait_cycles >= 20) fail("table access not acknowledged");
-    if (wait_cycles != 1) fail("table ack not in the cycle after the request");
+    if (wait_cycles != 0) fail("table ack not in the cycle after the request");
     rdata = tbl.rsp[TBL_T_PARSE+index/16].rdata;
+    @(posedge clk);
   endtask
 
   task automatic set_entry(input int e, input bit enable, input action_e act);
@@ -513,8 +532,8 @@ module tb_parse;
     logic [ 31:0] value;
     logic [255:0] back;
     rst = 1'b1;
-    csr.req = '0;
-    tbl.req = '0;
+    csr_drive = '0;
+    tbl_drive = '0;
     frame_feed.beat = '0;
     frame_order.beat = '0;
     frame_feed.verdict = '0;
@@ -563,6 +582,7 @@ module tb_parse;
     if (count_feed < 100) fail("too few fed frames");
     $display("fed %0d, host %0d, reasons %p, tcp %0d", count_feed, count_host, count_why,
              tcp_expected);
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

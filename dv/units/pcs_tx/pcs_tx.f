@@ -13,4 +13,5 @@ rtl/pcs_tx/dzh_pcs_tx_gbx_chk.sv
 dv/lib/dzh_crc_model_pkg.sv
 dv/units/pcs_tx/bind_pcs_tx.sv
 +incdir+dv/lib
+dv/lib/dzh_req_monitor.sv
 dv/units/pcs_tx/tb_pcs_tx.sv

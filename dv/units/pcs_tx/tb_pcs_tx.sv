@@ -825,7 +825,7 @@ module tb_pcs_tx;
   initial begin
     int underruns;
     rst = 1'b1;
-    csr.req = '0;
+    csr_drive = '0;
     for (int p = 0; p < PORTS; p++) begin
       ports[p] = new();
       tx.beat[p] = '0;
@@ -865,6 +865,7 @@ module tb_pcs_tx;
       if (ports[p].formula_checked < 500) fail("too few commit points checked");
     end
     if (aborts_total < 200) fail("too few aborted frames");
+    errors += u_csr_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

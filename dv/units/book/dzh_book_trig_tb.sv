@@ -44,6 +44,18 @@ module dzh_book_trig_tb;
       .dec (u_dec)
   );
 
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_csr.req.valid)
+  );
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_tbl.req.valid)
+  );
+
   // test bookkeeping
   int unsigned cycle;
   int          errors;
@@ -541,6 +553,7 @@ module dzh_book_trig_tb;
     step();
     u_csr.req.valid = 1'b1;
     u_csr.req.addr  = address;
+    u_csr_monitor.issue();
     step();
     u_csr.req = '0;
     step();
@@ -560,6 +573,7 @@ module dzh_book_trig_tb;
     u_tbl.req.table_id = table_id;
     u_tbl.req.index    = TBL_IDX_W'(index);
     u_tbl.req.wdata    = data;
+    u_tbl_monitor.issue();
     table_last_issue   = int'(cycle);
     waited = 0;
     rdata  = '0;
@@ -948,6 +962,7 @@ module dzh_book_trig_tb;
   endtask
 
   task automatic finish_test();
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1761,6 +1776,7 @@ module dzh_book_trig_tb;
     u_tbl.req.table_id = TBL_RULE;
     u_tbl.req.index    = 16'd5;
     u_tbl.req.wdata    = encode_rule(always_rule(5));
+    u_tbl_monitor.issue();
     issued = int'(cycle);
     step();
     u_tbl.req = '0;

@@ -17,6 +17,7 @@ rtl/trig/dzh_trig_eval.sv
 rtl/trig/dzh_trig.sv
 rtl/book/dzh_book_chk.sv
 rtl/trig/dzh_trig_chk.sv
+dv/lib/dzh_req_monitor.sv
 dv/units/book/dzh_book_bind.sv
 dv/units/trig/dzh_trig_bind.sv
 dv/units/book/dzh_book_trig_tb.sv

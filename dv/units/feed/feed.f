@@ -19,6 +19,7 @@ rtl/feed/dzh_feed_event_queue.sv
 rtl/feed/dzh_feed.sv
 rtl/feed/dzh_feed_chk.sv
 rtl/feed/dzh_feed_intake_chk.sv
+dv/lib/dzh_req_monitor.sv
 dv/units/feed/dzh_feed_bind.sv
 dv/units/feed/dzh_feed_walk_bind.sv
 +incdir+dv/units/feed

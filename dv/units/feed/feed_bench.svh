@@ -36,6 +36,18 @@
       .hostq (hostq)
   );
 
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(csr.req.valid)
+  );
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(tbl.req.valid)
+  );
+
   function automatic void fail(string text);
     $display("ERROR @%0d: %s", cycle, text);
     errors++;
@@ -98,6 +110,7 @@
     csr.req.write = 1;
     csr.req.addr  = addr;
     csr.req.wdata = data;
+    u_csr_monitor.issue();
     @(negedge clk);
     csr.req = '0;
   endtask
@@ -108,6 +121,7 @@
     csr.req.write = 0;
     csr.req.addr  = addr;
     csr.req.wdata = '0;
+    u_csr_monitor.issue();
     @(negedge clk);
     csr.req = '0;
     if (csr.rdata[CSR_INDEX] !== '0) fail($sformatf("read of %h answered a cycle early", addr));
@@ -124,6 +138,7 @@
     tbl.req.table_id = id;
     tbl.req.index = TBL_IDX_W'(index);
     tbl.req.wdata = wdata;
+    u_tbl_monitor.issue();
     @(negedge clk);
     tbl.req = '0;
     waited  = 0;

@@ -1054,6 +1054,7 @@ module tb_feed;
     csr.req.valid = 1;
     csr.req.write = 0;
     csr.req.addr = venue_addr(8'(VENUE), FEED_DUPLICATES);
+    u_csr_monitor.issue();
     @(negedge clk);
     csr.req = '0;
     @(negedge clk);
@@ -1123,6 +1124,7 @@ module tb_feed;
     tbl.req.write = 0;
     tbl.req.table_id = TBL_MSG_TYPE;
     tbl.req.index = TBL_IDX_W'((VENUE + 1) * 32);
+    u_tbl_monitor.issue();
     @(negedge clk);
     tbl.req = '0;
     repeat (3) begin
@@ -1138,6 +1140,7 @@ module tb_feed;
     csr.req.valid = 1;
     csr.req.write = 0;
     csr.req.addr = venue_addr(8'(VENUE), FEED_EXPECTED_LO);
+    u_csr_monitor.issue();
     @(negedge clk);
     csr.req = '0;
     @(negedge clk);
@@ -1594,6 +1597,7 @@ module tb_feed;
       $display("LATENCY payload beat to field or start: min %0d max %0d cycles", latency_min,
                latency_max);
     end
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -332,6 +332,7 @@ module tb_feed_walk;
     if (expected_msgs.size() != 0)
       fail($sformatf("%0d messages never shown", expected_msgs.size()));
 
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

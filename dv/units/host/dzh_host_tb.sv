@@ -576,10 +576,65 @@ module dzh_host_tb;
   endfunction
 
   // register access helpers
+  // requests on the CSR and table buses against the accesses the tasks made. An access cut short
+  // by a reset or a disabled thread may or may not have reached the bus, so it only widens the
+  // range allowed.
+  int unsigned csr_taken = 0;
+  int unsigned tbl_taken = 0;
+  int unsigned csr_expected = 0;
+  int unsigned csr_unsure = 0;
+  int unsigned tbl_commands = 0;
+  int unsigned tbl_unsure = 0;
+  int unsigned tbl_dropped_total = 0;
+
+  always @(posedge clk) begin
+    if (!rst && u_csr.req.valid === 1'b1) csr_taken++;
+    if (!rst && u_tbl.req.valid === 1'b1) tbl_taken++;
+  end
+
+  function automatic bit is_tbl_cmd(input logic [15:0] addr);
+    return addr[15:2] == HOST_TBL_CMD[15:2];
+  endfunction
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp);
+    csr_unsure++;
+    if (is_tbl_cmd(addr)) tbl_unsure++;
+    u_axil.write(addr, data, resp);
+    csr_unsure--;
+    if (is_tbl_cmd(addr)) tbl_unsure--;
+    if (resp === OKAY) begin
+      csr_expected++;
+      if (is_tbl_cmd(addr)) tbl_commands++;
+    end
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    csr_unsure++;
+    u_axil.read(addr, data, resp);
+    csr_unsure--;
+    csr_expected++;
+  endtask
+
+  task automatic check_bus_counts();
+    int unsigned tbl_expected = tbl_commands - tbl_dropped_total;
+    $display("csr requests expected %0d (%0d more possible), taken %0d", csr_expected, csr_unsure,
+             csr_taken);
+    $display("table requests expected %0d (%0d more possible), taken %0d", tbl_expected,
+             tbl_unsure, tbl_taken);
+    if (csr_taken < csr_expected || csr_taken > csr_expected + csr_unsure) begin
+      fail("csr requests taken differ from the accesses made");
+    end
+    if (tbl_taken < tbl_expected || tbl_taken > tbl_expected + tbl_unsure) begin
+      fail("table requests taken differ from the commands accepted");
+    end
+  endtask
+
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic [1:0] expect_resp = OKAY);
     logic [1:0] resp;
-    u_axil.write(addr, data, resp);
+    axil_write(addr, data, resp);
     if (resp !== expect_resp) begin
       fail($sformatf("write %h: bresp %b, expected %b", addr, resp, expect_resp));
     end
@@ -587,7 +642,7 @@ module dzh_host_tb;
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    u_axil.read(addr, data, resp);
+    axil_read(addr, data, resp);
     if (resp !== OKAY) begin
       fail($sformatf("read %h: rresp %b", addr, resp));
     end
@@ -638,6 +693,7 @@ module dzh_host_tb;
     wait_cycles(10);
     finished = 1'b1;
     errors += checker_failures();
+    check_bus_counts();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -151,8 +151,8 @@ task automatic test_csr();
     int unsigned write_edge;
     u_axil.max_delay = $urandom_range(3);
     fork
-      u_axil.write(HOST_SCRATCH, new_value, resp);
-      u_axil.read(HOST_SCRATCH, data, resp);
+      axil_write(HOST_SCRATCH, new_value, resp);
+      axil_read(HOST_SCRATCH, data, resp);
     join
     void'(model_write(HOST_SCRATCH, new_value));
     write_edge  = (u_axil.aw_edge > u_axil.w_edge) ? u_axil.aw_edge : u_axil.w_edge;
@@ -270,6 +270,7 @@ task automatic test_tbl();
     end
     reg_write(HOST_TBL_CMD, tbl_command(table_id, index + 1'b1, 1'b0));
     model_tbl_dropped++;
+    tbl_dropped_total++;
     stage_write_all();
     tbl_wait_idle(status);
     if (status !== model_read(HOST_TBL_STATUS)) begin
@@ -362,6 +363,7 @@ task automatic test_tbl_timeout();
   for (int i = 0; i < 260; i++) begin
     reg_write(HOST_TBL_CMD, tbl_command(1, 0, 1'b0));
     model_tbl_dropped++;
+    tbl_dropped_total++;
   end
   tbl_wait_idle(status);
   model_tbl_error = 1'b0;
@@ -1176,8 +1178,8 @@ task automatic first_cycle_access();
     fail("a ready is low in the first cycle after reset");
   end
   fork
-    u_axil.write(HOST_SCRATCH, value, write_resp);
-    u_axil.read(HOST_ID, data, read_resp);
+    axil_write(HOST_SCRATCH, value, write_resp);
+    axil_read(HOST_ID, data, read_resp);
     txi_send_frame(1);
   join
   void'(model_write(HOST_SCRATCH, value));

@@ -59,6 +59,12 @@ module dzh_ts_tb;
   end
 
   assign u_csr.req = request;
+
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_csr.req.valid)
+  );
   assign u_ts.rx_sof = rx_start;
   assign u_ts.tx_sof = tx_start;
 
@@ -277,11 +283,13 @@ module dzh_ts_tb;
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     request = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    u_csr_monitor.issue();
     step();
   endtask
 
   task automatic read(input logic [15:0] addr);
     request = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    u_csr_monitor.issue();
     step();
   endtask
 
@@ -315,6 +323,7 @@ module dzh_ts_tb;
       end
       if ($urandom_range(3) == 0) begin
         request = '{valid: 1'b1, write: 1'b0, addr: TS_TIME_LO, wdata: '0};
+        u_csr_monitor.issue();
       end
       step();
     end
@@ -343,6 +352,7 @@ module dzh_ts_tb;
       data = {$urandom_range(255), 4'($urandom)};
     end
     request = '{valid: 1'b1, write: write_it, addr: addr, wdata: data};
+    u_csr_monitor.issue();
   endtask
 
   // tests
@@ -499,6 +509,7 @@ module dzh_ts_tb;
     start_traffic(100, 20);
     idle(10);
     $display("%0d cycles checked, %0d RX and %0d TX stamps", checks, rx_stamps, tx_stamps);
+    errors += u_csr_monitor.differences();
     finished = 1'b1;
     if (errors != 0 || checks < 300 || rx_stamps == 0 || tx_stamps == 0) begin
       $display("TEST FAILED");

@@ -16,6 +16,7 @@ rtl/risk/dzh_risk_session.sv
 rtl/risk/dzh_risk_check.sv
 rtl/risk/dzh_risk.sv
 rtl/risk/dzh_risk_chk.sv
+dv/lib/dzh_req_monitor.sv
 dv/units/risk/risk_model_pkg.sv
 dv/units/risk/risk_bind.sv
 dv/units/risk/tb_risk.sv

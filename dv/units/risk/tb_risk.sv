@@ -30,6 +30,18 @@ module tb_risk;
       .hostq(hostq)
   );
 
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(csr.req.valid)
+  );
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(tbl.req.valid)
+  );
+
   risk_model model;
 
   // checks
@@ -226,6 +238,7 @@ module tb_risk;
     tbl.req.table_id = id;
     tbl.req.index = index;
     tbl.req.wdata = data;
+    u_tbl_monitor.issue();
     @(negedge clk);
     tbl.req = '0;
     while (!tbl.rsp[TBL_T_RISK].ack) @(negedge clk);
@@ -241,6 +254,7 @@ module tb_risk;
     csr_busy = 1;
     @(negedge clk);
     csr.req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    u_csr_monitor.issue();
     if (addr == dzh_regs_pkg::RISK_CTRL) kill_now = data[0];
     @(negedge clk);
     csr.req  = '0;
@@ -252,6 +266,7 @@ module tb_risk;
     csr_busy = 1;
     @(negedge clk);
     csr.req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    u_csr_monitor.issue();
     @(negedge clk);
     csr.req = '0;
     @(negedge clk);
@@ -854,6 +869,7 @@ module tb_risk;
         "decisions accepted %0d, same-cycle pairs %0d, host adjustments %0d, reservations %0d/%0d",
         accepted_seen, same_cycle_pairs, adjust_seen, granted_seen, refused_seen);
     for (int r = 1; r < 16; r++) $display("  %s %0d", dzh_reject_e'(r), reason_seen[r]);
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

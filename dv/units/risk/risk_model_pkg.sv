@@ -132,14 +132,17 @@ package risk_model_pkg;
     endfunction
 
     // host items
-    function bit reserve(int s, longint a, int unsigned bytes, output dzh_reject_e why);
+    function bit reserve(int s, int unsigned port, longint a, int unsigned bytes,
+                         output dzh_reject_e why);
       why = REJ_NONE;
       if (hold[s]) begin
         why = hold_reason[s];
         refused++;
         return 0;
       end
-      if (down_at[a-2][s]) why = REJ_SESSION_DOWN;
+      if (cfg[s].port >= NUM_ORDER_PORTS || port != NUM_FEED_PORTS + cfg[s].port)
+        why = REJ_WRONG_PORT;
+      else if (down_at[a-2][s]) why = REJ_SESSION_DOWN;
       else if (!link_up(s, a)) why = REJ_LINK;
       else if (!window_fits(s, a, bytes)) why = REJ_WINDOW;
       if (why == REJ_NONE) begin

@@ -361,11 +361,12 @@ endtask
 
 // a refused host frame holds its session, so a shorter frame behind it cannot overtake it
 task automatic reserve_frame(int s, int unsigned bytes, output bit granted,
-                             output dzh_reject_e why);
+                             output dzh_reject_e why, input int port = -1);
+  if (port < 0) port = NUM_FEED_PORTS + int'(model.cfg[s].port);
   forced_req = '{
       valid: 1,
       session: SESSION_W'(s),
-      port: PORT_W'(model.cfg[s].port),
+      port: PORT_W'(port),
       buffer: 1'(bytes % 2),
       bytes: 16'(bytes)
   };
@@ -381,13 +382,14 @@ task automatic expect_hold(logic [31:0] expected);
   if (value !== expected) fail($sformatf("HOST_HOLD %h expected %h", value, expected));
 endtask
 
-task automatic expect_frame(int s, int unsigned bytes, bit granted, dzh_reject_e why);
+task automatic expect_frame(int s, int unsigned bytes, bit granted, dzh_reject_e why,
+                            int port = -1);
   bit got;
   dzh_reject_e reason;
-  reserve_frame(s, bytes, got, reason);
-  if (got !== granted || (!granted && reason !== why))
-    fail($sformatf("frame of %0d bytes on session %0d: granted %0b %s, expected %0b %s", bytes, s,
-                   got, reason.name(), granted, why.name()));
+  reserve_frame(s, bytes, got, reason, port);
+  if (got !== granted || reason !== why)
+    fail($sformatf("frame of %0d bytes on session %0d port %0d: granted %0b %s, expected %0b %s",
+                   bytes, s, port, got, reason.name(), granted, why.name()));
 endtask
 
 task automatic test_host_hold();
@@ -439,6 +441,53 @@ task automatic test_host_hold();
   expect_frame(0, 40, 1, REJ_NONE);
   expect_hold(32'h0);
   expect_seen("accepted", accepted_seen);
+  expect_seen("refused reservations", refused_seen);
+  expect_seen("granted reservations", granted_seen);
+endtask
+
+// a session frame for another port than its session's is refused with REJ_WRONG_PORT ahead of
+// every other reason, and holds the session like any refusal
+task automatic test_host_port();
+  int right_port;
+  int other_order_port;
+  auto_release = 0;
+  start_rate = 0;
+  pool_size = 8;
+  load_tables(1000, 1000);
+  setup_sessions(100, 0, 0, 150);
+  repeat (10) @(negedge clk);
+  right_port = NUM_FEED_PORTS + int'(model.cfg[0].port);
+  other_order_port = (NUM_ORDER_PORTS > 1) ? NUM_FEED_PORTS + 1 - int'(model.cfg[0].port) : 0;
+
+  // refusal, hold, and a right-port frame of the held session refused with the same reason
+  expect_frame(0, 100, 0, REJ_WRONG_PORT, other_order_port);
+  expect_hold(32'h1);
+  expect_frame(0, 100, 0, REJ_WRONG_PORT, right_port);
+  expect_hold(32'h1);
+  if (NUM_SESSIONS > 1) begin
+    expect_frame(1, 100, 1, REJ_NONE);
+    expect_hold(32'h1);
+  end
+
+  // released, then granted on its own port
+  csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'h1);
+  expect_hold(32'h0);
+  expect_frame(0, 40, 1, REJ_NONE, right_port);
+  expect_hold(32'h0);
+
+  // a feed port, and a frame that would not fit the window either
+  expect_frame(0, 200, 0, REJ_WRONG_PORT, 0);
+  expect_hold(32'h1);
+  csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'h1);
+  expect_hold(32'h0);
+
+  // a session held by another refusal keeps that reason for a wrong port
+  expect_frame(0, 200, 0, REJ_WINDOW, right_port);
+  expect_frame(0, 10, 0, REJ_WINDOW, other_order_port);
+  expect_hold(32'h1);
+  csr_write(dzh_regs_pkg::RISK_HOST_RELEASE, 32'h1);
+  expect_frame(0, 10, 1, REJ_NONE, right_port);
+  expect_hold(32'h0);
   expect_seen("refused reservations", refused_seen);
   expect_seen("granted reservations", granted_seen);
 endtask
@@ -510,6 +559,7 @@ task automatic run_test(string name);
     "risk_reset": test_reset();
     "risk_host_collide": test_host_collide();
     "risk_host_hold": test_host_hold();
+    "risk_host_port": test_host_port();
     "risk_notional_extremes": test_notional_extremes();
     default: test_random();
   endcase

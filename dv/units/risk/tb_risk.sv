@@ -388,7 +388,7 @@ module tb_risk;
       bit ok;
       dzh_hostres_req_t q;
       q  = res_in[g];
-      ok = model.reserve(q.session, g, q.bytes, why);
+      ok = model.reserve(q.session, q.port, g, q.bytes, why);
       if (res_out[g].granted !== ok || (!ok && res_out[g].reason !== why))
         fail($sformatf(
              "reservation s%0d: got %0b/%s expected %0b/%s",
@@ -629,7 +629,7 @@ module tb_risk;
       risk.hostres_req = '{
           valid: 1,
           session: SESSION_W'(s),
-          port: PORT_W'(model.cfg[s].port),
+          port: PORT_W'(NUM_FEED_PORTS + model.cfg[s].port),
           buffer: 1'($urandom_range(1)),
           bytes: 16'($urandom_range(256, 40))
       };

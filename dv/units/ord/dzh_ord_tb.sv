@@ -162,6 +162,7 @@ module dzh_ord_tb;
     longint end_cycle;
     longint last_taken;
     bit     refused;
+    bit     wrong_port;
   endclass
 
   // a frame between its first beat and its end_commit in the pcs_tx stand-in
@@ -863,6 +864,17 @@ module dzh_ord_tb;
   bit                          hostres_busy;
   host_c                       hostres_frame;
   bit                          hostres_grant;
+  dzh_reject_e                 hostres_reason;
+  int                          wrong_port_requests;
+  int                          wrong_port_frames;
+
+  typedef struct {
+    int          session;
+    int          port;
+    dzh_reject_e reason;
+  } refusal_t;
+
+  refusal_t refusal_events[$];
 
   function automatic int pick_trigger(int port);
     trigger_c t;
@@ -1022,6 +1034,17 @@ module dzh_ord_tb;
           hostres_frame = h;
           hostres_delay = $urandom_range(3, 8);
           hostres_grant = $urandom_range(0, 99) >= refuse_rate;
+          hostres_reason = hostres_grant ? REJ_NONE : REJ_WINDOW;
+
+          // risk refuses a frame for another port than its session's ahead of every check
+          if (int'(u_risk.hostres_req.port) !=
+              NUM_FEED_PORTS + sessions[int'(u_risk.hostres_req.session)].order_port) begin
+            hostres_grant  = 1'b0;
+            hostres_reason = REJ_WRONG_PORT;
+            wrong_port_requests++;
+          end
+          if ((hostres_reason == REJ_WRONG_PORT) != h.wrong_port)
+            fail($sformatf("reservation of host frame %0d on port %0d", h.id, h.port));
         end
       end else if (hostres_busy) begin
         hostres_delay--;
@@ -1030,13 +1053,16 @@ module dzh_ord_tb;
           u_risk.hostres_rsp <= '{
               valid: 1'b1,
               granted: hostres_grant,
-              reason: hostres_grant ? REJ_NONE : REJ_WINDOW,
+              reason: hostres_reason,
               port: u_risk.hostres_req.port,
               buffer: u_risk.hostres_req.buffer
           };
           if (!hostres_grant) begin
             hostres_frame.refused = 1'b1;
-            refused_expected++;
+            if (hostres_reason == REJ_WRONG_PORT) port_refused_expected++;
+            else refused_expected++;
+            refusal_events.push_back('{session: hostres_frame.session, port: hostres_frame.port,
+                                       reason: hostres_reason});
             foreach (host_expected[hostres_frame.port][i]) begin
               if (host_expected[hostres_frame.port][i] == hostres_frame) begin
                 host_expected[hostres_frame.port].delete(i);
@@ -1344,6 +1370,7 @@ module dzh_ord_tb;
 
   int down_events;
   int refused_events;
+  int wrong_port_events;
   int malformed_events;
 
   always @(posedge clk) begin
@@ -1353,8 +1380,29 @@ module dzh_ord_tb;
           down_events++;
         end
         FEV_HOST_REFUSED: begin
-          if (u_hostq.event_in[NUM_VENUES].count == 32'(REJ_NONE)) malformed_events++;
-          else refused_events++;
+          dzh_feed_event_t e;
+          e = u_hostq.event_in[NUM_VENUES];
+          if (e.count == 32'(REJ_NONE)) begin
+            malformed_events++;
+          end else if (refusal_events.size() == 0) begin
+            fail($sformatf("refusal event with reason %0d and no refusal", e.count));
+          end else begin
+            refusal_t r;
+            r = refusal_events.pop_front();
+            if (e.count != 32'(r.reason) || int'(e.session) != r.session ||
+                int'(e.first_seq[2:0]) != r.port)
+              fail($sformatf(
+                   "refusal event session %0d port %0d reason %0d, expected %0d %0d %0d",
+                   e.session,
+                   e.first_seq[2:0],
+                   e.count,
+                   r.session,
+                   r.port,
+                   r.reason
+                   ));
+            if (r.reason == REJ_WRONG_PORT) wrong_port_events++;
+            else refused_events++;
+          end
         end
         default: fail("unknown event kind");
       endcase
@@ -2035,13 +2083,14 @@ module dzh_ord_tb;
       kind = $urandom_range(0, 9);
       port = $urandom_range(0, NUM_PORTS - 1);
       if (NUM_ORDER_PORTS > 1 && $urandom_range(0, 99) < other_port_rate) begin
-        // a session frame that names the other order port is refused, not sent
+        // a session frame that names the other order port asks for its reservation and is
+        // refused by risk, so it is never sent
         int s;
         s = $urandom_range(0, NUM_SESSIONS - 1);
         h = make_host(NUM_FEED_PORTS + (1 - sessions[s].order_port), 1'b1, s);
-        queue_host(h, 1'b0);
-        malformed_events_expected++;
-        port_refused_expected++;
+        h.wrong_port = 1'b1;
+        wrong_port_frames++;
+        queue_host(h, 1'b1);
       end else if (kind < 5 && NUM_ORDER_PORTS > 0) begin
         int s;
         s = $urandom_range(0, NUM_SESSIONS - 1);
@@ -2312,6 +2361,14 @@ module dzh_ord_tb;
     end
     if (!do_acks && down_events != 0) fail($sformatf("%0d unexpected down events", down_events));
     if (refused_events != refused_expected) fail("refused events");
+    if (wrong_port_events != port_refused_expected)
+      fail($sformatf("%0d wrong-port refusal events, expected %0d", wrong_port_events,
+                     port_refused_expected));
+    if (wrong_port_requests != wrong_port_frames)
+      fail($sformatf("%0d reservation requests of %0d wrong-port frames", wrong_port_requests,
+                     wrong_port_frames));
+    if (reserve_queue.size() != 0)
+      fail($sformatf("%0d session frames never asked for a reservation", reserve_queue.size()));
     if (malformed_events != malformed_events_expected) fail("malformed events");
   endtask
 
@@ -2382,6 +2439,11 @@ module dzh_ord_tb;
     malformed_events_expected = 0;
     port_refused_expected = 0;
     refused_events = 0;
+    wrong_port_events = 0;
+    wrong_port_requests = 0;
+    wrong_port_frames = 0;
+    refusal_events = {};
+    reserve_queue = {};
     malformed_events = 0;
     down_events = 0;
     for (int s = 0; s < NUM_SESSIONS; s++) begin

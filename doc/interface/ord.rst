@@ -501,9 +501,10 @@ length minus TCP_OFS minus four times its TCP data offset.
 
 When the frame is stored, a session frame asks risk for a window reservation on
 risk.hostres_req (valid for one cycle, one request outstanding at a time, buffers served in the
-order they were stored). risk answers once on risk.hostres_rsp. A granted frame becomes ready to
-send. A refused frame is discarded, its buffer is freed and a FEV_HOST_REFUSED event is sent with
-the risk reason.
+order they were stored). The request carries the session, the PORT of the header, the buffer and
+the TCP payload length. risk answers once on risk.hostres_rsp. A granted frame becomes ready to
+send. A refused frame is discarded, its buffer is freed in the cycle after the answer and a
+FEV_HOST_REFUSED event is sent with the risk reason.
 
 A frame is discarded when stored, counted in TXI_DISCARDS and, for a session frame, reported with
 reason REJ_NONE, when any of these holds:
@@ -512,12 +513,22 @@ reason REJ_NONE, when any of these holds:
 * A session frame names a feed port or a session that is not enabled, or has IP_OFS odd or
   below 14, TCP_OFS odd or below IP_OFS + 20, or fewer than TCP_OFS + 20 bytes.
 
+A discarded frame makes no request, and risk never sees it.
+
 A session frame always leaves on its session's own order port, because sequence numbers are
-allocated in start order per port. A session frame that passes the checks above but names an
-order port other than the PORT of its session is refused when stored. Its buffer is freed
-without a window reservation, a FEV_HOST_REFUSED event is sent with reason REJ_NONE, and the
-frame is counted in PORT_REFUSED instead of TXI_DISCARDS. Such a refusal is not sticky, because
-risk never sees the frame.
+allocated in start order per port. The order port of a session is the PORT field of its
+TBL_RISK_SESSION entry, which the host must set to the same order port as the PORT field of its
+TBL_SESSION entry. A session frame that passes the checks above but names another order port
+asks for its reservation like any other session frame, and risk refuses it with REJ_WRONG_PORT.
+That refusal holds the session in risk exactly like the other refusals, so the later host frames
+of the session are refused with REJ_WRONG_PORT until the host writes RISK_HOST_RELEASE (see Host
+frame reservations in the risk gate part). A later frame of the session can therefore never take
+the sequence number that the refused frame would have taken.
+
+Every refused session frame is counted once in ord, in PORT_REFUSED when the reason of the answer
+is REJ_WRONG_PORT and in REFUSED for every other reason. A frame refused while its session is held
+carries the reason that set the hold and is counted by that reason. Neither kind of refusal is
+counted in TXI_DISCARDS.
 
 The frames of one port are sent in the order they were stored. A session frame that waits for
 its grant holds back a raw frame stored after it on the same port.
@@ -655,8 +666,10 @@ fields:
    * - FEV_SESSION_DOWN
      - session, first_seq = segment sequence number, count bits 7:0 = segment flags.
    * - FEV_HOST_REFUSED
-     - session, first_seq bits 2:0 = port, count = reason (dzh_reject_e, REJ_NONE for a
-       malformed frame).
+     - session, first_seq bits 2:0 = PORT of the header beat, count = reason (dzh_reject_e).
+       The reason is REJ_NONE for a discarded session frame and the reason of the risk answer
+       for a refused one, REJ_WRONG_PORT for a frame that names another order port than its
+       session's.
 
 When several are due in one cycle, session-down events go first, in session order.
 
@@ -696,9 +709,9 @@ wrap and are cleared by core_rst.
    * - ord TXI_DISCARDS
      - Host frames discarded when stored.
    * - ord PORT_REFUSED
-     - Session host frames refused because they name another order port than their session's.
+     - Session host frames refused by risk with REJ_WRONG_PORT.
    * - ord REFUSED
-     - Session host frames refused by risk.
+     - Session host frames refused by risk with any other reason.
    * - ord LOG_ORDERS
      - Orders whose records were sent.
    * - ord ERRORS

@@ -173,21 +173,32 @@ When a session host frame is complete in its buffer, ord asserts ``risk.hostres_
 cycle and must not assert it again before the answer. The request takes the host slot of a
 later group, at the earliest the one entering in the next cycle, so the answer comes three or
 more cycles after the request. ``risk.hostres_rsp`` is asserted for one cycle with
-``granted``, and with the request's ``port`` and ``buffer``. A granted reservation adds
-``bytes`` to the session's pending bytes. Kill and enable do not apply to host frames. A request
-is refused, with the first of these reasons that applies:
+``granted``, ``reason``, and the request's ``port`` and ``buffer``. A granted reservation adds
+``bytes`` to the session's pending bytes and has ``reason`` REJ_NONE. Kill and enable do not
+apply to host frames. A request of a session that is not held is refused, with the first of these
+reasons that applies:
 
+#. ``REJ_WRONG_PORT``, the request's ``port`` is not the session's order port, which is line
+   port NUM_FEED_PORTS + PORT with PORT from the session's ``TBL_RISK_SESSION`` entry. In the
+   small build a session with PORT 1 has no order port, so every request of it gets this reason.
 #. ``REJ_SESSION_DOWN``, the session is down,
 #. ``REJ_LINK``, the order port is down,
 #. ``REJ_WINDOW``, snd_nxt - snd_una + pending + bytes > peer_wnd.
 
-A refusal holds the session. While the session's bit of RISK_HOST_HOLD is set, every reservation
-request of the session is refused with the reason of the refusal that set the bit, so a later
-host frame of the session cannot leave ahead of a refused one. Decisions of a held session are
-checked as usual. The host releases the session by writing one to its bit of RISK_HOST_RELEASE
-and then sends the refused frames again in their order. A release written in cycle x applies to
-requests answered in cycle x + 3 or later. A request of the session refused in cycle x + 2 sets
-the hold again, so that release has no effect.
+Every refusal, whatever its reason, holds the session and sets its bit of RISK_HOST_HOLD. While
+the bit is set, every reservation request of the session is refused with the reason of the refusal
+that set the bit, so a later host frame of the session cannot leave ahead of a refused one. A
+session held by a REJ_WRONG_PORT refusal therefore refuses its later requests with REJ_WRONG_PORT
+even when they name the right port, and a session held for another reason refuses a request for a
+wrong port with that other reason. A refused request changes no pending bytes. Decisions of a held
+session are checked as usual.
+
+The host releases the session by writing one to its bit of RISK_HOST_RELEASE and then sends the
+refused frames again in their order. A release written in cycle x applies to requests answered in
+cycle x + 3 or later. A request of the session refused in cycle x + 2 sets the hold again, so that
+release has no effect. RISK_REFUSED counts every refused request, REJ_WRONG_PORT included, and
+RISK_GRANTED every granted one. Neither kind is counted in the reject counters of a reason or a
+session, which count decisions only.
 
 .. list-table::
    :header-rows: 1

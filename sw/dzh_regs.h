@@ -413,4 +413,22 @@
 #define DZH_TS_RX_CORR 0x0124u
 #define DZH_TS_RX_CORR_RESET 0x00000000u
 
+#define DZH_REJ_NONE 0u
+#define DZH_REJ_QTY 1u
+#define DZH_REJ_LONG 2u
+#define DZH_REJ_SHORT 3u
+#define DZH_REJ_NOTIONAL 4u
+#define DZH_REJ_COLLAR 5u
+#define DZH_REJ_TOKENS 6u
+#define DZH_REJ_WINDOW 7u
+#define DZH_REJ_QUEUE 8u
+#define DZH_REJ_LOG 9u
+#define DZH_REJ_GLOBAL_KILL 10u
+#define DZH_REJ_SESSION_KILL 11u
+#define DZH_REJ_LINK 12u
+#define DZH_REJ_SESSION_DOWN 13u
+#define DZH_REJ_SESSION_OFF 14u
+#define DZH_REJ_NO_STATE 15u
+#define DZH_REJ_WRONG_PORT 16u
+
 #endif

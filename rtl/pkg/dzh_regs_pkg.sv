@@ -438,6 +438,25 @@ package dzh_regs_pkg;
   localparam logic [15:0] TS_RX_CORR = 16'h0124;
   localparam logic [31:0] TS_RX_CORR_RESET = 32'h00000000;
 
+  // reject codes, equal to dzh_reject_e
+  localparam logic [4:0] REJECT_NONE = 5'd0;
+  localparam logic [4:0] REJECT_QTY = 5'd1;
+  localparam logic [4:0] REJECT_LONG = 5'd2;
+  localparam logic [4:0] REJECT_SHORT = 5'd3;
+  localparam logic [4:0] REJECT_NOTIONAL = 5'd4;
+  localparam logic [4:0] REJECT_COLLAR = 5'd5;
+  localparam logic [4:0] REJECT_TOKENS = 5'd6;
+  localparam logic [4:0] REJECT_WINDOW = 5'd7;
+  localparam logic [4:0] REJECT_QUEUE = 5'd8;
+  localparam logic [4:0] REJECT_LOG = 5'd9;
+  localparam logic [4:0] REJECT_GLOBAL_KILL = 5'd10;
+  localparam logic [4:0] REJECT_SESSION_KILL = 5'd11;
+  localparam logic [4:0] REJECT_LINK = 5'd12;
+  localparam logic [4:0] REJECT_SESSION_DOWN = 5'd13;
+  localparam logic [4:0] REJECT_SESSION_OFF = 5'd14;
+  localparam logic [4:0] REJECT_NO_STATE = 5'd15;
+  localparam logic [4:0] REJECT_WRONG_PORT = 5'd16;
+
   function automatic logic [15:0] port_addr(logic [7:0] port, logic [15:0] reg_ofs);
     return PORT_BASE + 16'(port) * PORT_STRIDE + reg_ofs;
   endfunction

@@ -244,7 +244,6 @@ module dzh_ord
       .txi_beat      (hostq.txi_beat),
       .txi_ready     (hostq.txi_ready),
       .session_enable(enable),
-      .session_port  (order_port),
       .write_en      (buf_write_en),
       .write_addr    (buf_write_addr),
       .write_data    (buf_write_data),

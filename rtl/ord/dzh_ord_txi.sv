@@ -10,8 +10,7 @@ module dzh_ord_txi
     output logic      txi_ready,
 
     // session configuration for the frame checks
-    input logic [NUM_SESSIONS-1:0]                   session_enable,
-    input logic [NUM_SESSIONS-1:0][ORDER_PORT_W-1:0] session_port,
+    input logic [NUM_SESSIONS-1:0] session_enable,
 
     // buffer writes, one port at a time
     output logic [NUM_PORTS-1:0] write_en,
@@ -266,19 +265,14 @@ module dzh_ord_txi
   end
 
   // checks and folded sums
-  logic                          final_valid;
-  frame_ctx_t                    final_ctx;
-  logic       [             8:0] final_length;
-  logic                          final_ok;
-  logic                          final_other_port;
-  logic       [            23:0] final_ip;
-  logic       [            23:0] final_tcp;
-  logic       [            15:0] final_bytes;
-  logic                          session_ok;
-  logic                          port_match;
-  logic       [ORDER_PORT_W-1:0] ctx_order_port;
-
-  assign ctx_order_port = ORDER_PORT_W'(32'(total_ctx.port) - NUM_FEED_PORTS);
+  logic              final_valid;
+  frame_ctx_t        final_ctx;
+  logic       [ 8:0] final_length;
+  logic              final_ok;
+  logic       [23:0] final_ip;
+  logic       [23:0] final_tcp;
+  logic       [15:0] final_bytes;
+  logic              session_ok;
 
   always_comb begin
     session_ok = 32'(total_ctx.port) >= NUM_FEED_PORTS &&
@@ -287,7 +281,6 @@ module dzh_ord_txi
         !total_ctx.ip_ofs[0] && total_ctx.ip_ofs >= 8'd14 && !total_ctx.tcp_ofs[0] &&
         9'(total_ctx.tcp_ofs) >= 9'(total_ctx.ip_ofs) + 9'd20 &&
         total_length >= 9'(total_ctx.tcp_ofs) + 9'd20;
-    port_match = session_port[SESSION_AW'(total_ctx.session)] == ctx_order_port;
   end
 
   always_ff @(posedge clk) begin
@@ -302,9 +295,7 @@ module dzh_ord_txi
     final_ctx <= total_ctx;
     final_length <= total_length;
     final_ok <= !total_bad && total_length <= 9'(HOST_BYTES) &&
-        (!total_ctx.session_mode || (session_ok && port_match));
-    final_other_port <= !total_bad && total_length <= 9'(HOST_BYTES) &&
-        total_ctx.session_mode && session_ok && !port_match;
+        (!total_ctx.session_mode || session_ok);
     final_ip <= {ip_hi, 8'h00} + 24'(ip_lo);
     final_tcp <= {tcp_hi, 8'h00} + 24'(tcp_lo) + 24'd6 + 24'(total_length - 9'(total_ctx.tcp_ofs));
     final_bytes <= 16'(total_length) - 16'(total_ctx.tcp_ofs) - {10'd0, data_offset, 2'b00};
@@ -426,14 +417,17 @@ module dzh_ord_txi
     end
   end
 
-  // a session frame for another order port is refused rather than discarded, and counted apart
-  assign port_refuse = final_valid && final_other_port;
-  assign discard = 2'(final_valid && !final_ok && !final_other_port) +
+  assign discard = 2'(final_valid && !final_ok) +
       2'(take && txi_beat.tlast && (in_state == IN_DROP || (in_state == IN_HEADER && !header_port_ok)));
   logic unused;
   assign unused = ^{hostres_rsp.port, hostres_rsp.buffer};
 
-  assign refuse = hostres_rsp.valid && outstanding && !hostres_rsp.granted;
+  // risk refuses a session frame for another order port, and it is counted apart
+  logic refused_answer;
+
+  assign refused_answer = hostres_rsp.valid && outstanding && !hostres_rsp.granted;
+  assign refuse = refused_answer && hostres_rsp.reason != REJ_WRONG_PORT;
+  assign port_refuse = refused_answer && hostres_rsp.reason == REJ_WRONG_PORT;
 
   // events
   typedef struct packed {
@@ -452,7 +446,7 @@ module dzh_ord_txi
   event_t       refused_event;
 
   assign ev_malformed = final_valid && !final_ok && final_ctx.session_mode;
-  assign ev_refused = refuse;
+  assign ev_refused = refused_answer;
   assign malformed_event = '{session: final_ctx.session, port: final_ctx.port, reason: REJ_NONE};
   assign refused_event = '{
           session: desc[req_port][req_buf].session,

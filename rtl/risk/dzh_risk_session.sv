@@ -173,6 +173,15 @@ module dzh_risk_session
     end
   end
 
+  // order port of a reservation, compared a stage early so that the grant sees one flop
+  logic port_wrong;
+
+  always_ff @(posedge clk) begin
+    logic [SESSION_IW-1:0] es;
+    es = host_enter.session[SESSION_IW-1:0];
+    port_wrong <= 32'(host_enter.port) != NUM_FEED_PORTS + 32'(cfg_now[es].port);
+  end
+
   // host item of this group, ahead of its decisions
   logic host_window_ok;
   dzh_reject_e [NUM_SESSIONS-1:0] hold_reason;
@@ -186,6 +195,8 @@ module dzh_risk_session
     if (host.kind == HOST_RESERVE) begin
       if (hold[hs]) begin
         refuse_reason = hold_reason[hs];
+      end else if (port_wrong) begin
+        refuse_reason = REJ_WRONG_PORT;
       end else if (down_now[hs]) begin
         refuse_reason = REJ_SESSION_DOWN;
       end else if (!link_now[hs]) begin

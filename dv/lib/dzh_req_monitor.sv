@@ -1,7 +1,3 @@
-// Counts the requests a bus target takes against those the testbench put on the bus. A request
-// issued before a rising edge is due at that edge, and the target takes it there only if valid is
-// high and rst is low, as a target samples it. A request lost, doubled, held for a second cycle or
-// issued during reset is reported at the edge where it shows.
 module dzh_req_monitor #(
     parameter string NAME = "csr"
 ) (
@@ -20,6 +16,8 @@ module dzh_req_monitor #(
     issued++;
   endfunction
 
+  // A request issued before an edge is due at it, and the target takes it there only with valid
+  // high and rst low. A lost, doubled or overlong request, or one issued in reset, shows here.
   always @(posedge clk) begin
     int unsigned due;
     bit          taken;

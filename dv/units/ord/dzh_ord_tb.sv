@@ -2369,6 +2369,10 @@ module dzh_ord_tb;
                      wrong_port_frames));
     if (reserve_queue.size() != 0)
       fail($sformatf("%0d session frames never asked for a reservation", reserve_queue.size()));
+    if (other_port_rate != 0 && port_refused_expected < 20)
+      fail($sformatf("only %0d frames for another order port refused", port_refused_expected));
+    $display("host frames refused for another order port %0d, for other reasons %0d",
+             port_refused_expected, refused_expected);
     if (malformed_events != malformed_events_expected) fail("malformed events");
   endtask
 

@@ -4,17 +4,23 @@ module dzh_risk_chk
 (
     input logic                                     clk,
     input logic                                     rst,
-    input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions     [NUM_VENUES],
+    input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions        [NUM_VENUES],
     input dzh_order_t       [  RISK_LANES-1:0]      order,
-    input dzh_reject_t                              reject        [RISK_LANES],
+    input dzh_reject_t                              reject           [RISK_LANES],
     input logic             [NUM_SESSIONS-1:0][2:0] room,
     input logic             [       LOG_W-1:0]      log_room,
-    input logic                                     overflow      [NUM_VENUES],
-    input dzh_prefetch_t                            pre           [NUM_VENUES],
-    input logic                                     host_pre_issue[NUM_VENUES],
+    input logic                                     overflow         [NUM_VENUES],
+    input dzh_prefetch_t                            pre              [NUM_VENUES],
+    input logic                                     host_pre_issue   [NUM_VENUES],
     input logic             [     INSTR_W-1:0]      host_pre_instr,
-    input risk_commit_bus_t                         commit        [NUM_VENUES],
-    input logic                                     init_done     [NUM_VENUES]
+    input risk_commit_bus_t                         commit           [NUM_VENUES],
+    input logic                                     init_done        [NUM_VENUES],
+    // idle by default, so a bind that leaves them out keeps the hold checks vacuous
+    input dzh_hostres_req_t                         hostres_req = '0,
+    input dzh_hostres_rsp_t                         hostres_rsp = '0,
+    input risk_sess_cfg_t   [NUM_SESSIONS-1:0]      session_cfg = '0,
+    input logic             [NUM_SESSIONS-1:0]      host_hold = '0,
+    input logic             [NUM_SESSIONS-1:0]      hold_release = '0
 );
 
   dzh_decision_t [RISK_LANES-1:0] lane_now;
@@ -133,5 +139,68 @@ module dzh_risk_chk
       assert property (@(posedge clk) disable iff (rst) !init_done[v] |-> !committed);
     end
   end
+
+  // session hold after a host frame refusal
+  logic                              hold_seen;
+  logic           [   SESSION_W-1:0] res_session;
+  logic           [      PORT_W-1:0] res_port;
+  dzh_reject_e    [NUM_SESSIONS-1:0] held_reason;
+  logic           [NUM_SESSIONS-1:0] hold_q;
+  risk_sess_cfg_t [NUM_SESSIONS-1:0] cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_seen <= 1'b0;
+    end else begin
+      hold_seen <= 1'b1;
+    end
+    hold_q <= host_hold;
+    cfg_q  <= session_cfg;
+    if (hostres_req.valid) begin
+      res_session <= hostres_req.session;
+      res_port    <= hostres_req.port;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_hold
+    logic answered;
+    logic port_wrong;
+
+    assign answered   = hostres_rsp.valid && int'(res_session) == s;
+    assign port_wrong = 32'(res_port) != NUM_FEED_PORTS + 32'(cfg_q[s].port);
+
+    always_ff @(posedge clk) begin
+      if (answered && !hostres_rsp.granted && !hold_q[s]) begin
+        held_reason[s] <= hostres_rsp.reason;
+      end
+    end
+
+    a_refusal_holds :
+    assert property (@(posedge clk) disable iff (rst)
+        answered && !hostres_rsp.granted |-> host_hold[s]);
+    a_hold_set_by_refusal :
+    assert property (@(posedge clk) disable iff (rst)
+        hold_seen && host_hold[s] && !hold_q[s] |-> answered && !hostres_rsp.granted);
+    a_hold_cleared_by_release :
+    assert property (@(posedge clk) disable iff (rst)
+        hold_seen && !host_hold[s] && hold_q[s] |-> $past(
+        hold_release[s]
+    ));
+    a_held_refused :
+    assert property (@(posedge clk) disable iff (rst)
+        hold_seen && answered && hold_q[s] |->
+        !hostres_rsp.granted && hostres_rsp.reason == held_reason[s]);
+    a_wrong_port_first :
+    assert property (@(posedge clk) disable iff (rst)
+        hold_seen && answered && !hold_q[s] |->
+        port_wrong == (!hostres_rsp.granted && hostres_rsp.reason == REJ_WRONG_PORT));
+  end
+
+  a_granted_no_reason :
+  assert property (@(posedge clk) disable iff (rst)
+      hostres_rsp.valid |-> hostres_rsp.granted == (hostres_rsp.reason == REJ_NONE));
+  a_answer_port :
+  assert property (@(posedge clk) disable iff (rst)
+      hostres_rsp.valid |-> hostres_rsp.port == res_port);
 
 endmodule

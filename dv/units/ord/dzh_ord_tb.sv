@@ -162,6 +162,7 @@ module dzh_ord_tb;
     longint end_cycle;
     longint last_taken;
     bit     refused;
+    bit     wrong_port;
   endclass
 
   // a frame between its first beat and its end_commit in the pcs_tx stand-in
@@ -381,44 +382,89 @@ module dzh_ord_tb;
 
   // host buses
 
+  // Requests go through the clocking block. Verilator 5.052 commits the nonblocking assignments
+  // of an inlined task in source order rather than in the order they ran, so with a plain
+  // assignment the clear of one csr_write beat the request of the next call from the same line.
+  // The tasks wait on posedge clk, because the clocking event fires after the processes woken by
+  // that edge, and @ on it from such a process returns in the same time step.
+  dzh_csr_req_t csr_drive;
+  dzh_tbl_req_t tbl_drive;
+
+  assign u_csr.req = csr_drive;
+  assign u_tbl.req = tbl_drive;
+
+  clocking host_cb @(posedge clk);
+    output csr_drive;
+    output tbl_drive;
+  endclocking
+
+  dzh_req_monitor #(.NAME("csr")) u_csr_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_csr.req.valid)
+  );
+
+  dzh_req_monitor #(.NAME("table")) u_tbl_monitor (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(u_tbl.req.valid)
+  );
+
+  task automatic host_align();
+    if (clk !== 1'b1) @(posedge clk);
+  endtask
+
   task automatic csr_write(logic [15:0] addr, logic [31:0] data);
-    u_csr.req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    host_align();
+    host_cb.csr_drive <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    u_csr_monitor.issue();
     @(posedge clk);
-    u_csr.req <= '0;
+    host_cb.csr_drive <= '0;
   endtask
 
   task automatic csr_read(logic [15:0] addr, output logic [31:0] data);
-    u_csr.req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    host_align();
+    host_cb.csr_drive <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    u_csr_monitor.issue();
     @(posedge clk);
-    u_csr.req <= '0;
+    host_cb.csr_drive <= '0;
     @(posedge clk);
     @(negedge clk);
     data = u_csr.rdata[CSR_T_ORD];
     @(posedge clk);
   endtask
 
+  // the ack is sampled at the falling edge of each cycle from the request cycle on
   task automatic tbl_access(dzh_table_e table_id, int index, bit write, logic [255:0] wdata,
                             output logic [255:0] rdata);
     int waited;
-    u_tbl.req <= '{
+    bit acked;
+    host_align();
+    host_cb.tbl_drive <= '{
         valid: 1'b1,
         write: write,
         table_id: table_id,
         index: 16'(index),
         wdata: wdata
     };
+    u_tbl_monitor.issue();
+    @(negedge clk);
+    acked = u_tbl.rsp[TBL_T_ORD].ack;
+    rdata = u_tbl.rsp[TBL_T_ORD].rdata;
     @(posedge clk);
-    u_tbl.req <= '0;
+    host_cb.tbl_drive <= '0;
     waited = 0;
-    while (!u_tbl.rsp[TBL_T_ORD].ack) begin
+    while (!acked) begin
+      @(negedge clk);
+      acked = u_tbl.rsp[TBL_T_ORD].ack;
+      rdata = u_tbl.rsp[TBL_T_ORD].rdata;
       @(posedge clk);
       waited++;
-      if (waited > 200) begin
+      if (!acked && waited > 200) begin
         fail($sformatf("no table ack for table %0d index %0d", table_id, index));
         return;
       end
     end
-    rdata = u_tbl.rsp[TBL_T_ORD].rdata;
   endtask
 
   task automatic write_session(int session);
@@ -818,6 +864,17 @@ module dzh_ord_tb;
   bit                          hostres_busy;
   host_c                       hostres_frame;
   bit                          hostres_grant;
+  dzh_reject_e                 hostres_reason;
+  int                          wrong_port_requests;
+  int                          wrong_port_frames;
+
+  typedef struct {
+    int          session;
+    int          port;
+    dzh_reject_e reason;
+  } refusal_t;
+
+  refusal_t refusal_events[$];
 
   function automatic int pick_trigger(int port);
     trigger_c t;
@@ -977,6 +1034,17 @@ module dzh_ord_tb;
           hostres_frame = h;
           hostres_delay = $urandom_range(3, 8);
           hostres_grant = $urandom_range(0, 99) >= refuse_rate;
+          hostres_reason = hostres_grant ? REJ_NONE : REJ_WINDOW;
+
+          // risk refuses a frame for another port than its session's ahead of every check
+          if (int'(u_risk.hostres_req.port) !=
+              NUM_FEED_PORTS + sessions[int'(u_risk.hostres_req.session)].order_port) begin
+            hostres_grant  = 1'b0;
+            hostres_reason = REJ_WRONG_PORT;
+            wrong_port_requests++;
+          end
+          if ((hostres_reason == REJ_WRONG_PORT) != h.wrong_port)
+            fail($sformatf("reservation of host frame %0d on port %0d", h.id, h.port));
         end
       end else if (hostres_busy) begin
         hostres_delay--;
@@ -985,13 +1053,16 @@ module dzh_ord_tb;
           u_risk.hostres_rsp <= '{
               valid: 1'b1,
               granted: hostres_grant,
-              reason: hostres_grant ? REJ_NONE : REJ_WINDOW,
+              reason: hostres_reason,
               port: u_risk.hostres_req.port,
               buffer: u_risk.hostres_req.buffer
           };
           if (!hostres_grant) begin
             hostres_frame.refused = 1'b1;
-            refused_expected++;
+            if (hostres_reason == REJ_WRONG_PORT) port_refused_expected++;
+            else refused_expected++;
+            refusal_events.push_back('{session: hostres_frame.session, port: hostres_frame.port,
+                                       reason: hostres_reason});
             foreach (host_expected[hostres_frame.port][i]) begin
               if (host_expected[hostres_frame.port][i] == hostres_frame) begin
                 host_expected[hostres_frame.port].delete(i);
@@ -1299,6 +1370,7 @@ module dzh_ord_tb;
 
   int down_events;
   int refused_events;
+  int wrong_port_events;
   int malformed_events;
 
   always @(posedge clk) begin
@@ -1308,8 +1380,29 @@ module dzh_ord_tb;
           down_events++;
         end
         FEV_HOST_REFUSED: begin
-          if (u_hostq.event_in[NUM_VENUES].count == 32'(REJ_NONE)) malformed_events++;
-          else refused_events++;
+          dzh_feed_event_t e;
+          e = u_hostq.event_in[NUM_VENUES];
+          if (e.count == 32'(REJ_NONE)) begin
+            malformed_events++;
+          end else if (refusal_events.size() == 0) begin
+            fail($sformatf("refusal event with reason %0d and no refusal", e.count));
+          end else begin
+            refusal_t r;
+            r = refusal_events.pop_front();
+            if (e.count != 32'(r.reason) || int'(e.session) != r.session ||
+                int'(e.first_seq[2:0]) != r.port)
+              fail($sformatf(
+                   "refusal event session %0d port %0d reason %0d, expected %0d %0d %0d",
+                   e.session,
+                   e.first_seq[2:0],
+                   e.count,
+                   r.session,
+                   r.port,
+                   r.reason
+                   ));
+            if (r.reason == REJ_WRONG_PORT) wrong_port_events++;
+            else refused_events++;
+          end
         end
         default: fail("unknown event kind");
       endcase
@@ -1320,10 +1413,7 @@ module dzh_ord_tb;
 
   task automatic set_rate(int port, bit rate_25g);
     port_25g[port] = rate_25g;
-    // an idle cycle after each write, because a write issued right behind another is lost
-    // in this testbench, which left the order ports of the 25G tests at 10G
     csr_write(port_addr(8'(port), PCS_RX_CTRL), 32'(rate_25g));
-    @(posedge clk);
   endtask
 
   task automatic wait_idle();
@@ -1993,13 +2083,14 @@ module dzh_ord_tb;
       kind = $urandom_range(0, 9);
       port = $urandom_range(0, NUM_PORTS - 1);
       if (NUM_ORDER_PORTS > 1 && $urandom_range(0, 99) < other_port_rate) begin
-        // a session frame that names the other order port is refused, not sent
+        // a session frame that names the other order port asks for its reservation and is
+        // refused by risk, so it is never sent
         int s;
         s = $urandom_range(0, NUM_SESSIONS - 1);
         h = make_host(NUM_FEED_PORTS + (1 - sessions[s].order_port), 1'b1, s);
-        queue_host(h, 1'b0);
-        malformed_events_expected++;
-        port_refused_expected++;
+        h.wrong_port = 1'b1;
+        wrong_port_frames++;
+        queue_host(h, 1'b1);
       end else if (kind < 5 && NUM_ORDER_PORTS > 0) begin
         int s;
         s = $urandom_range(0, NUM_SESSIONS - 1);
@@ -2270,6 +2361,18 @@ module dzh_ord_tb;
     end
     if (!do_acks && down_events != 0) fail($sformatf("%0d unexpected down events", down_events));
     if (refused_events != refused_expected) fail("refused events");
+    if (wrong_port_events != port_refused_expected)
+      fail($sformatf("%0d wrong-port refusal events, expected %0d", wrong_port_events,
+                     port_refused_expected));
+    if (wrong_port_requests != wrong_port_frames)
+      fail($sformatf("%0d reservation requests of %0d wrong-port frames", wrong_port_requests,
+                     wrong_port_frames));
+    if (reserve_queue.size() != 0)
+      fail($sformatf("%0d session frames never asked for a reservation", reserve_queue.size()));
+    if (other_port_rate != 0 && port_refused_expected < 20)
+      fail($sformatf("only %0d frames for another order port refused", port_refused_expected));
+    $display("host frames refused for another order port %0d, for other reasons %0d",
+             port_refused_expected, refused_expected);
     if (malformed_events != malformed_events_expected) fail("malformed events");
   endtask
 
@@ -2340,6 +2443,11 @@ module dzh_ord_tb;
     malformed_events_expected = 0;
     port_refused_expected = 0;
     refused_events = 0;
+    wrong_port_events = 0;
+    wrong_port_requests = 0;
+    wrong_port_frames = 0;
+    refusal_events = {};
+    reserve_queue = {};
     malformed_events = 0;
     down_events = 0;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -2492,8 +2600,8 @@ module dzh_ord_tb;
     segment_verdict_due = -1;
     for (int p = 0; p < NUM_FEED_PORTS; p++) next_frame_id[p] = $urandom_range(0, 65535);
     clear_model();
-    u_csr.req = '0;
-    u_tbl.req = '0;
+    csr_drive = '0;
+    tbl_drive = '0;
     u_ts.now = '0;
     txi_first_take = -1;
 
@@ -2568,6 +2676,7 @@ module dzh_ord_tb;
              status_count[TXS_ABORTED], status_count[TXS_UNCONFIRMED]);
     $display("orders %0d sent %0d logged %0d host frames %0d", next_order_id, sent_orders,
              logged_orders, host_frames.size());
+    errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

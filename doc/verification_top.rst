@@ -69,7 +69,8 @@ frames are built from the template with the patched fields and RFC 1071 checksum
 
 The model also grants or refuses each session host frame in trigger order, holds a session after a
 refusal until the host releases it, and raises the session-down and host refusal events of the
-order unit. Token refills are counted from the cycle in which the session table write returned,
+order unit. A session frame that names another order port than its session's is refused with
+REJ_WRONG_PORT, and that refusal holds the session like the others. Token refills are counted from the cycle in which the session table write returned,
 less 8 cycles, and tests that use refilling buckets keep every decision, token change and token
 read at least 24 cycles away from a refill as the model counts it. Queue and log room are kept
 when a test asks for them, and the test then sets them before each frame from the orders that are
@@ -142,8 +143,11 @@ and parse counts above.
      - Zero.
    * - ``HOST`` TXI_FRAMES, ``RISK`` GRANTED
      - The host frames offered, and for GRANTED the session frames the model grants.
-   * - ``ORD`` REFUSED, ``RISK`` REFUSED
-     - The session frames the model refuses.
+   * - ``ORD`` PORT_REFUSED, REFUSED
+     - The session frames the model refuses with REJ_WRONG_PORT, and those it refuses for any
+       other reason.
+   * - ``RISK`` REFUSED
+     - Every session frame the model refuses.
    * - ``ORD`` TXI_DISCARDS
      - Zero.
    * - ``ORD`` LOG_ORDERS, ``HOST`` LOG_RECORDS
@@ -465,8 +469,12 @@ Tests
        injection stream is slower than the line.
    * - ``order_host_port``
      - large
-     - A session host frame whose descriptor names the other order port is refused, counted in
-       ``ORD_PORT_REFUSED`` and reported, and the session's later frames are unaffected.
+     - A session host frame whose descriptor names the other order port is refused with
+       REJ_WRONG_PORT, counted in PORT_REFUSED and reported, and holds the session. A second
+       frame of the session for its own port is refused with the same reason while the hold
+       stands. After RISK_HOST_RELEASE the session's frames leave in order with contiguous
+       sequence numbers. The same is shown behind an abortable order of a failed trigger that is
+       aborted on the wire, whose sequence number the first frame after the release takes.
    * - ``verdict_b_lead``
      - large
      - A packet on line B that waits above the expected number while 70 more packets of its line

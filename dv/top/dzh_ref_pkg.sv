@@ -1031,23 +1031,16 @@ package dzh_ref_pkg;
       return committed[session] ? payload_length(templates[session]) : 0;
     endfunction
 
-    // A session host frame that names an order port other than its session's is refused when
-    // stored. Risk never sees it, so the session is not held and no window is reserved.
+    // Host frame reservations come in trigger order with the decisions around them. Any refusal
+    // holds the session, and every later request of it is refused with the reason that set the
+    // hold until the host releases it. A frame that names another order port than its session's
+    // is refused with REJ_WRONG_PORT. Returns the reason, REJ_NONE when granted.
     int port_refusals;
 
-    function automatic bit host_port_refused(int session, int port);
-      if (port < NUM_FEED_PORTS || port == NUM_FEED_PORTS + sessions[session].port) return 0;
-      port_refusals++;
-      raise_ord_event(FEV_HOST_REFUSED, session, 64'(port), REJ_NONE);
-      return 1;
-    endfunction
-
-    // Host frame reservations come in trigger order with the decisions around them. A refused
-    // request holds the session, and every later request of it is refused with the
-    // same reason until the host releases it. Returns the reason, REJ_NONE when granted.
-    function automatic int host_request(int session, int bytes);
+    function automatic int host_request(int session, int port, int bytes);
       int reason = REJ_NONE;
       if (host_held[session]) reason = held_reason[session];
+      else if (port != NUM_FEED_PORTS + risk_sess[session].port) reason = REJ_WRONG_PORT;
       else if (session_down[session]) reason = REJ_SESSION_DOWN;
       else if (port_down[risk_sess[session].port]) reason = REJ_LINK;
       else if (check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd))
@@ -1058,8 +1051,8 @@ package dzh_ref_pkg;
       end
       host_held[session] = 1;
       held_reason[session] = reason;
-      raise_ord_event(FEV_HOST_REFUSED, session, 64'(NUM_FEED_PORTS + sessions[session].port),
-                      reason);
+      if (reason == REJ_WRONG_PORT) port_refusals++;
+      raise_ord_event(FEV_HOST_REFUSED, session, 64'(port), reason);
       return reason;
     endfunction
 

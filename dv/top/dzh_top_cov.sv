@@ -57,6 +57,7 @@ module dzh_top_cov
       bins session_down = {REJ_SESSION_DOWN};
       bins session_off = {REJ_SESSION_OFF};
       bins no_state = {REJ_NO_STATE};
+      bins wrong_port = {REJ_WRONG_PORT};
     }
   endgroup
 
@@ -109,7 +110,7 @@ module dzh_top_cov
   full_cg full_cov = new();
   reset_cg reset_cov = new();
 
-  // reject and event records, first beat of each
+  // reject and event records, first beat of each; a host frame refusal carries its reason in count
   logic [3:0] record_first;
 
   always @(posedge core_clk) begin
@@ -123,6 +124,9 @@ module dzh_top_cov
           if (record_first[s] && s == S_EVENT && m_tdata[s][3:0] == FEV_GAP) ab_cov.sample(AB_GAP);
           if (record_first[s] && s == S_EVENT && m_tdata[s][3:0] == FEV_TAINTED)
             ab_cov.sample(AB_TAINTED);
+          if (record_first[s] && s == S_EVENT && m_tdata[s][3:0] == FEV_HOST_REFUSED &&
+              m_tdata[s][36:32] != REJ_NONE)
+            reject_cov.sample(dzh_reject_e'(m_tdata[s][36:32]));
         end
       end
     end

@@ -795,8 +795,8 @@ function automatic bytes_t make_host_frame(int session, int payload_bytes);
   return f;
 endfunction
 
-// The model reserves the frame's bytes or refuses it, unless the test leaves the window
-// unchecked. A refused frame is discarded and reported with its reason.
+// The model reserves the frame's bytes or refuses it, and checks the window only when the test
+// asks for it. A refused frame is discarded and reported with its reason.
 task automatic send_host_frame(input int session, input int payload_bytes, input bit now = 0);
   send_host_bytes(session, make_host_frame(session, payload_bytes), now);
 endtask
@@ -804,12 +804,10 @@ endtask
 task automatic send_host_bytes(input int session, input bytes_t f, input bit now = 0,
                                input int port = -1);
   bytes_t record;
-  bit other_port;
-  int reason = REJ_NONE;
+  int reason;
   logic [63:0] header = '0;
   if (port < 0) port = NUM_FEED_PORTS + model.sessions[session].port;
-  other_port = model.host_port_refused(session, port);
-  if (!other_port && model.check_window) reason = model.host_request(session, f.size() - 54);
+  reason = model.host_request(session, port, f.size() - 54);
   header[2:0] = 3'(port);
   header[8] = 1;
   header[18:16] = 3'(session);
@@ -820,7 +818,7 @@ task automatic send_host_bytes(input int session, input bytes_t f, input bit now
   host_frames_offered++;
   if (reason != REJ_NONE) begin
     host_frames_refused++;
-  end else if (!other_port) begin
+  end else begin
     host_expect[session].push_back(f);
     host_ip_ofs[session].push_back(14);
     host_tcp_ofs[session].push_back(34);
@@ -1331,10 +1329,9 @@ task automatic check_more_counters();
   expect_counter(HOST_TXI_FRAMES, host_frames_offered + raw_frames_offered,
                  "host frames passed to ord");
   expect_counter(ORD_TXI_DISCARDS, 0, "host frames discarded");
-  if (model.port_refusals > 0)
-    expect_counter(ORD_PORT_REFUSED_ADDR, model.port_refusals, "host frames refused for another port");
-  expect_counter(ORD_REFUSED, host_frames_refused, "host frames refused");
-  expect_counter(RISK_GRANTED, host_frames_offered - host_frames_refused - model.port_refusals,
+  expect_counter(ORD_PORT_REFUSED_ADDR, model.port_refusals, "host frames refused for another port");
+  expect_counter(ORD_REFUSED, host_frames_refused - model.port_refusals, "host frames refused");
+  expect_counter(RISK_GRANTED, host_frames_offered - host_frames_refused,
                  "host frame reservations");
   expect_counter(RISK_REFUSED, host_frames_refused, "host frame refusals");
   expect_counter(ORD_LOG_ORDERS, model.all_orders.size(), "orders logged");

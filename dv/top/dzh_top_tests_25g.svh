@@ -510,7 +510,6 @@ bit host_stop;
 task automatic host_stream(input int session, input int payload_bytes);
   while (!host_stop)
     if (model.host_fits(session, payload_bytes)) begin
-      void'(model.host_request(session, payload_bytes));
       send_host_frame(session, payload_bytes);
     end else begin
       @(posedge core_clk);

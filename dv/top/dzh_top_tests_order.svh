@@ -241,9 +241,16 @@ task automatic test_order_host_b2b();
            pair_name(), high);
 endtask
 
-// A session host frame whose descriptor names the other order port is refused when stored and
-// counted in PORT_REFUSED. The refusal does not hold the session, so its later frames leave on
-// its own port in sequence, also while its abortable order with an open verdict is on the wire.
+// sequence number of a frame that left a port
+function automatic logic [31:0] wire_seq(int port, int index);
+  return (tx_all[port][index].data.size() >= 42) ? 32'(get_be(tx_all[port][index].data, 38, 4)) : 32'd0;
+endfunction
+
+// A session host frame whose descriptor names the other order port is refused with
+// REJ_WRONG_PORT and counted in PORT_REFUSED. The refusal holds the session like any other, so a
+// later frame of the session for its own port is refused with the same reason until the host
+// releases it, and then the frames leave in order, also behind an abortable order of a failed
+// trigger that is aborted on the wire.
 task automatic test_order_host_port();
   int own = NUM_FEED_PORTS;
   int other = NUM_FEED_PORTS + 1;
@@ -257,7 +264,7 @@ task automatic test_order_host_port();
   trade_rule(0, 0, 0, SIDE_BUY, 100);
   trade_rule(0, 1, 1, SIDE_BUY, 100);
 
-  // refused with both ports idle
+  // refused with both ports idle, and the session held
   own_new = tx_all[own].size();
   other_new = tx_all[other].size();
   send_host_bytes(0, make_host_frame(0, 100), 0, other);
@@ -265,14 +272,34 @@ task automatic test_order_host_port();
   if (tx_all[own].size() != own_new || tx_all[other].size() != other_new)
     tb_error("a session host frame naming the other order port was sent");
   reg_expect(ORD_PORT_REFUSED_ADDR, 1, "host frames refused for another port");
+  reg_expect(ORD_REFUSED, 0, "host frames refused for other reasons");
   reg_expect(ORD_TXI_DISCARDS, 0, "host frames discarded");
-  reg_expect(RISK_HOST_HOLD, 0, "sessions held after the refusal");
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held after the refusal");
 
-  // later frames of the session and of the other port go out as usual
+  // the held session's next frame names its own port and is refused with the same reason
   send_host_frame(0, 100);
   send_host_frame(1, 80);
   wait_settled(300);
-  if (host_sent != 2) tb_error($sformatf("%0d host frames sent, expected 2", host_sent));
+  if (host_sent != 1) tb_error($sformatf("%0d host frames sent, expected 1", host_sent));
+  if (tx_all[own].size() != own_new)
+    tb_error("a host frame of the held session was sent before the release");
+  reg_expect(ORD_PORT_REFUSED_ADDR, 2, "host frames refused for another port while held");
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held after the second refusal");
+
+  // after the release the session's frames leave in order with contiguous sequence numbers
+  release_host_hold(0);
+  reg_expect(RISK_HOST_HOLD, 32'h0, "sessions held after the release");
+  own_new = tx_all[own].size();
+  send_host_frame(0, 100);
+  send_host_frame(0, 60);
+  wait_settled(300);
+  if (tx_all[own].size() != own_new + 2)
+    tb_error($sformatf("%0d frames on port %0d after the release, expected 2",
+                       tx_all[own].size() - own_new, own));
+  else if (wire_seq(own, own_new + 1) != wire_seq(own, own_new) + 32'd100)
+    tb_error($sformatf("the second host frame after the release has sequence %0d, the first %0d",
+                       wire_seq(own, own_new + 1), wire_seq(own, own_new)));
+  if (host_sent != 3) tb_error($sformatf("%0d host frames sent, expected 3", host_sent));
 
   // the same while the session's abortable order of a failed trigger is on the wire
   trigger = bad_fcs(trade_packet(0, 1500, '{0}, '{instr_keys[0]}));
@@ -293,18 +320,27 @@ task automatic test_order_host_port();
   end
   if (tx_all[other].size() != other_new)
     tb_error("the refused host frame left on the other order port");
+  if (tx_all[own].size() != own_new + 1)
+    tb_error($sformatf("%0d frames on port %0d, expected the aborted order only",
+                       tx_all[own].size() - own_new, own));
+  reg_expect(ORD_PORT_REFUSED_ADDR, 4, "host frames refused for another port");
+  reg_expect(RISK_HOST_HOLD, 32'h1, "sessions held after the refusals behind the order");
+
+  // released, the host frame takes the aborted order's sequence number
+  release_host_hold(0);
+  send_host_frame(0, 60);
+  wait_settled(300);
   if (tx_all[own].size() != own_new + 2) begin
     tb_error($sformatf("%0d frames on port %0d, expected the aborted order and a host frame",
                        tx_all[own].size() - own_new, own));
-  end else if (tx_all[own][own_new].data.size() >= 42 && tx_all[own][own_new+1].data.size() >= 42 &&
-               get_be(tx_all[own][own_new].data, 38, 4) != get_be(tx_all[own][own_new+1].data, 38, 4)) begin
+  end else if (wire_seq(own, own_new) != wire_seq(own, own_new + 1)) begin
     tb_error($sformatf("the host frame behind the abort has sequence %0d, the aborted order had %0d",
-                       get_be(tx_all[own][own_new+1].data, 38, 4),
-                       get_be(tx_all[own][own_new].data, 38, 4)));
+                       wire_seq(own, own_new + 1), wire_seq(own, own_new)));
   end
-  reg_expect(ORD_PORT_REFUSED_ADDR, 2, "host frames refused for another port");
-  reg_expect(RISK_HOST_HOLD, 0, "sessions held after the second refusal");
-  if (host_sent != 3) tb_error($sformatf("%0d host frames sent, expected 3", host_sent));
+  reg_expect(RISK_HOST_HOLD, 0, "sessions held at the end");
+  if (host_sent != 4) tb_error($sformatf("%0d host frames sent, expected 4", host_sent));
+  if (model.port_refusals != 4)
+    tb_error($sformatf("the model refuses %0d frames for the port, the case needs 4", model.port_refusals));
 endtask
 
 string order_names[] = '{"order_good_alloc", "order_open_verdict", "order_host_b2b",

@@ -316,6 +316,15 @@ Tests
        duplicate. While A hunts, a packet that waits on B must be released at once with a gap,
        and after relock A's copies must be duplicates. LOCK_LOSSES must be 1 and ERRORED_BLOCKS
        15 to 31, because the header that drops lock may or may not count as received in lock.
+   * - ``top_restart_cut_p100``, ``top_restart_cut_m100``
+     - small
+     - A 1,500-byte packet of a known trade and a filler is cut inside the filler on line A, first
+       by a run of invalid sync headers and then by rx_rst, with every RX clock at +100 or -100
+       ppm. The trade's order is judged as for a bad FCS, the cut packet is tainted and B's copy
+       is a duplicate. While A is down, a packet waiting on B after one lost on B is released with
+       a gap. After relock A's copies are duplicates and both lines trade again. The lock loss
+       must count one lock loss and 15 to 31 errored blocks, rx_rst neither, and MAC_RX CUT must
+       read 2.
    * - ``top_line_errors``
      - small
      - 300 packets led by B with A 10 us behind, ``rx_clk`` at +100 and -100 ppm, one bit flipped
@@ -475,6 +484,10 @@ Tests
        stands. After RISK_HOST_RELEASE the session's frames leave in order with contiguous
        sequence numbers. The same is shown behind an abortable order of a failed trigger that is
        aborted on the wire, whose sequence number the first frame after the release takes.
+   * - ``large25_restart_cut``
+     - large
+     - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100
+       ppm.
    * - ``verdict_b_lead``
      - large
      - A packet on line B that waits above the expected number while 70 more packets of its line

@@ -874,7 +874,8 @@ initial begin
     "line_rate_1500": test_line_rate("line_rate_1500.pcap");
     default: if (is_large_test(test_name)) run_large_test(test_name);
     else if (is_abort_test(test_name)) run_abort_test(test_name);
-    else if (is_order_test(test_name)) run_order_test(test_name); else begin
+    else if (is_order_test(test_name)) run_order_test(test_name);
+    else if (is_restart_test(test_name)) run_restart_test(test_name); else begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
       $finish;

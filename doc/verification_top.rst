@@ -107,7 +107,9 @@ from inside the simulation.
 
 Slow-path records are compared frame by frame, in each port's order, with the frames the model
 sends to the host: every frame of an order port and every feed port frame that does not go to
-the feed. The port, verdict, length, frame id, bytes and RX timestamp must match.
+the feed. The port, verdict, length, frame id, bytes and RX timestamp must match. An order port
+frame cut by rx_rst reaches the host with as many bytes as had passed the RX FIFO, which depends on
+the cycle of the cut, so its record must carry VERDICT_CUT and a leading part of the frame.
 
 The testbench keeps its own time. The counter is zero in the cycle of the first edge that samples
 ``core_rst`` low and steps by the reset increment from then on. The RX BFM records the ``rx_clk``
@@ -375,6 +377,15 @@ Tests
        the frame on the reset port is lost, and the others are checked by the model. The order port reset gives link rejects. In the feed port test
        the cut packet shows a number of messages that depends on when the reset lands, so the
        feed counters and events are not compared there.
+   * - ``large_order_ack_reset``
+     - large
+     - ACKs of the exchange for two sessions of order port 0 arrive while their orders leave.
+       After an ACK that leaves room for three orders of session 0, rx_rst of the port cuts an
+       ACK with a wide window while orders of both sessions are on the wire or queued. Those
+       orders must leave whole, the cut ACK must not be applied, a decision while the port is
+       down is rejected with REJ_LINK, and after relock session 0 takes one order and has two
+       rejected with REJ_WINDOW. A later ACK opens the window, and every session's sequence
+       numbers stay contiguous.
    * - ``large_limits``
      - large
      - The token bucket (2 tokens every 400 cycles up to 3), a send window of nine orders and the
@@ -523,7 +534,8 @@ Not yet checked
 * Token refills are predicted only where no decision, table access or token read comes within
   a margin of a refill, because the testbench knows the result cycle of a session table write
   only to within a few cycles. Window rejects are predicted only while the peer does not
-  acknowledge. Queue and log room are predicted in ``large_random`` only, where each frame comes
+  acknowledge, or where the test sends each acknowledgement itself and the window is either
+  too wide for an acknowledgement to change an outcome or left alone while decisions are made. Queue and log room are predicted in ``large_random`` only, where each frame comes
   after every order that can leave has left.
 * REJ_NO_STATE. No test produces it from the ports, and whether port traffic can meet its
   conditions has not been settled.

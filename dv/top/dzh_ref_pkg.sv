@@ -474,10 +474,26 @@ package dzh_ref_pkg;
     // frames for the slow path, in each port's order
     tb_frame slow_frames[NUM_PORTS][$];
     int slow_verdicts[NUM_PORTS][$];
+    bit slow_cut[NUM_PORTS][$];
 
     function automatic void to_host(tb_frame frame, int verdict);
       slow_frames[frame.port].push_back(frame);
       slow_verdicts[frame.port].push_back(verdict);
+      slow_cut[frame.port].push_back(0);
+    endfunction
+
+    // An order port frame closed by rx_rst or a lock loss still goes to the host. How many of
+    // its bytes were through the RX FIFO depends on the cycle of the cut, so its record may hold
+    // any leading part of the frame.
+    function automatic void rx_frame_cut_host(tb_frame frame);
+      int port = frame.port;
+      frame_ids[port]++;
+      frame.frame_id = frame_ids[port] - 1;
+      frame.sof_cycle = edge_after(frame.sof_late) + 2;
+      verdicts[port][VERDICT_CUT]++;
+      slow_frames[port].push_back(frame);
+      slow_verdicts[port].push_back(VERDICT_CUT);
+      slow_cut[port].push_back(1);
     endfunction
 
     // A/B arbitration over the packets held in each line's buffer, head first

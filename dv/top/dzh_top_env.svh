@@ -1354,6 +1354,7 @@ task automatic check_slow_path();
     int port, length;
     tb_frame expected;
     int verdict;
+    bit cut;
     bit same;
     if (rec.size() < 16) begin
       tb_error($sformatf("slow-path record %0d of %0d bytes", r, rec.size()));
@@ -1368,8 +1369,10 @@ task automatic check_slow_path();
     end
     expected = model.slow_frames[port][next[port]];
     verdict = model.slow_verdicts[port][next[port]];
+    cut = model.slow_cut[port][next[port]];
     next[port]++;
-    same = length == expected.data.size() && rec.size() == 16 + length &&
+    same = (cut ? length <= expected.data.size() : length == expected.data.size()) &&
+        rec.size() == 16 + length &&
         beat0[11:8] == 4'(verdict) && beat0[15] == (verdict == VERDICT_GOOD) &&
         beat0[47:32] == 16'(expected.frame_id);
     for (int i = 0; same && i < length; i++) if (rec[16+i] != expected.data[i]) same = 0;

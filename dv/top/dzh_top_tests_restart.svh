@@ -127,7 +127,184 @@ task automatic test_restart_cut();
   if (cuts != 2) tb_error($sformatf("%0d frames cut on port 0, expected 2", cuts));
 endtask
 
-string restart_names[] = '{"restart_cut"};
+`ifndef DZH_BUILD_SMALL
+// a pure ACK of the exchange for a session
+function automatic tb_frame ack_segment(int session, logic [31:0] ack, logic [15:0] window);
+  session_t sess = model.sessions[session];
+  bytes_t d;
+  logic [31:0] pseudo;
+  repeat (54) d.push_back(8'h00);
+  for (int i = 0; i < 6; i++) begin
+    d[i]   = model.templates[session].frame[6+i];
+    d[6+i] = model.templates[session].frame[i];
+  end
+  put_be(d, 12, 2, 16'h0800);
+  d[14] = 8'h45;
+  put_be(d, 16, 2, 40);
+  put_be(d, 18, 2, 64'($urandom_range(65535)));
+  d[22] = 8'd64;
+  d[23] = 8'd6;
+  put_be(d, 26, 4, sess.remote_ip);
+  put_be(d, 30, 4, sess.local_ip);
+  put_be(d, 24, 2, 64'(~ones_sum(d, 14, 20)));
+  put_be(d, 34, 2, sess.remote_port);
+  put_be(d, 36, 2, sess.local_port);
+  put_be(d, 38, 4, 64'($urandom));
+  put_be(d, 42, 4, ack);
+  d[46] = 8'h50;
+  d[47] = 8'h10;
+  put_be(d, 48, 2, window);
+  pseudo = 32'(ones_sum(d, 26, 8)) + 32'd6 + 32'd20;
+  put_be(d, 50, 2, 64'(~ones_sum(d, 34, 20, pseudo)));
+  while (d.size() < 60) d.push_back(8'h00);
+  return make_frame(with_fcs(d));
+endfunction
+
+// SND_UNA of each session as the exchange has acknowledged it
+logic [31:0] acked[NUM_SESSIONS];
+
+// An ACK that the order port took moves SND_UNA and sets the peer window (WSCALE 0), in the model
+// and in the peer's right edge.
+function automatic void ack_taken(int session, logic [31:0] ack, logic [15:0] window);
+  model.window_used[session] -= longint'(ack - acked[session]);
+  acked[session] = ack;
+  model.sessions[session].peer_wnd = 32'(window);
+  foreach (peer_sessions[i])
+  if (peer_sessions[i].local_port == model.sessions[session].local_port &&
+      peer_sessions[i].local_ip == model.sessions[session].local_ip)
+    peer_sessions[i].right_edge = ack + 32'(window);
+endfunction
+
+task automatic send_ack(input int session, input logic [15:0] window);
+  logic [31:0] ack = model.snd_nxt[session];
+  tb_frame frame;
+  if (ack == acked[session]) return;
+  frame = ack_segment(session, ack, window);
+  send_frame(NUM_FEED_PORTS + model.sessions[session].port, frame);
+  wait_frame_done(frame);
+  repeat (20) @(posedge core_clk);
+  ack_taken(session, ack, window);
+endtask
+
+// one trade per instrument given, in one packet of line A of venue 0
+function automatic tb_frame trades_of(int instrs[$]);
+  bytes_t body;
+  foreach (instrs[i]) begin
+    bytes_t m = large_trade_message(instr_keys[instrs[i]], 10000 + $urandom_range(50),
+                                    $urandom_range(5, 1));
+    foreach (m[b]) body.push_back(m[b]);
+  end
+  return next_packet(0, 0, instrs.size(), body);
+endfunction
+
+// rx_rst of order port 0 in the middle of an ACK from the exchange, while orders of its two
+// sessions are on the wire and queued. The cut ACK must not be applied, so session 0 keeps the
+// SND_UNA and the tight window of the ACK before it, and the model predicts its window rejects
+// after the restart. Sessions 0 and 2 use order port 0 and session 1 order port 1.
+task automatic test_order_ack_reset();
+  int port = NUM_FEED_PORTS;
+  int owner[3] = '{0, 2, 1};
+  int order_bytes;
+  int window_rejects, in_flight, orders_before;
+  logic [31:0] cut_una;
+  tb_frame packet, cut_ack;
+  start_up();
+  peer_ack_enable = 0;
+  model.check_window = 1;
+  check_wire_ipid = 1;
+  setup_large(8);
+  setup_session(0, 0, MODE_IMMEDIATE, 4000, 0);
+  setup_session(1, 1, MODE_IMMEDIATE, 4000, 0);
+  setup_session(2, 0, MODE_IMMEDIATE, 4000, 0);
+  for (int s = 0; s < NUM_SESSIONS; s++) acked[s] = model.sessions[s].iss;
+  for (int v = 0; v < NUM_VENUES; v++)
+  for (int i = 0; i < 8; i++) trade_rule(v, i, owner[i%3], SIDE_BUY, 5);
+  order_bytes = model.risk_sess[0].order_bytes;
+
+  // ACKs of sessions 0 and 2 arrive while their orders leave; the window is far from full
+  for (int n = 0; n < 12; n++) begin
+    longint starts = tx_starts[port];
+    packet = trades_of('{0, 1, 3, 4});
+    send_frame(0, packet);
+    wait (tx_starts[port] != starts);
+    send_ack(0, 16'd4000);
+    send_ack(2, 16'd4000);
+    wait_frame_done(packet);
+  end
+  wait_settled(200);
+
+  // everything of session 0 acknowledged, with room for three orders
+  send_ack(0, 16'(3 * order_bytes + 10));
+  send_ack(2, 16'd4000);
+  wait_settled(100);
+
+  // Six orders, two of session 0 first. Once the first has left, an ACK of it with a wide window
+  // is cut by rx_rst while the rest are on the wire or queued.
+  cut_una = acked[0];
+  packet = trades_of('{0, 3, 1, 4, 7, 1});
+  send_frame(0, packet);
+  while (model.snd_nxt[0] == cut_una) @(posedge core_clk);
+  cut_ack = ack_segment(0, model.snd_nxt[0], 16'd4000);
+  cut_ack.lost = 1;
+  cut_ack.send_time = $realtime;
+  send_frame(port, cut_ack);
+  wait (rx_current[port] == cut_ack && rx_current_pos[port] >= 40);
+  in_flight = model.orders[0].size() + model.orders[2].size();
+  rx_rst_cycles[port] = 1000000;
+  wait (rx_rst[port] === 1'b1);
+  model.rx_frame_cut_host(cut_ack);
+  port_impaired[port] = 1;
+  if (in_flight == 0) tb_error("no order of order port 0 was in flight at its rx_rst");
+
+  // a decision for the port that is down is rejected for the link, the other port's is taken
+  repeat (50) @(posedge core_clk);
+  model.port_down[0] = 1;
+  packet = trades_of('{6, 2});
+  send_frame(0, packet);
+  wait_frame_done(packet);
+  repeat (100) @(posedge core_clk);
+  rx_rst_cycles[port] = 0;
+  wait (rx_rst[port] === 1'b0);
+  poll(port_addr(8'(port), PCS_RX_STATUS), 32'h10, 32'h10, 400, "order port 0 link after rx_rst");
+  repeat (20) @(posedge core_clk);
+  model.port_down[0] = 0;
+  wait_settled(200);
+
+  // one more order of session 0 fits the window of the last ACK taken, the next two do not
+  window_rejects = model.reject_count[REJ_WINDOW];
+  orders_before = model.all_orders.size();
+  for (int k = 0; k < 3; k++) begin
+    packet = trades_of('{0});
+    send_frame(0, packet);
+    wait_frame_done(packet);
+    wait_settled(100);
+  end
+  if (model.reject_count[REJ_WINDOW] - window_rejects != 2 ||
+      model.all_orders.size() - orders_before != 1)
+    tb_error($sformatf(
+             "after the restart the model takes %0d orders and rejects %0d for the window, the case needs 1 and 2",
+             model.all_orders.size() - orders_before, model.reject_count[REJ_WINDOW] - window_rejects));
+
+  // an ACK after relock opens the window and both sessions go on in sequence
+  send_ack(0, 16'd4000);
+  for (int n = 0; n < 4; n++) begin
+    packet = trades_of('{0, 1, 2});
+    send_frame(0, packet);
+    wait_frame_done(packet);
+    repeat (100) @(posedge core_clk);
+  end
+  wait_settled(300);
+  if (acked[0] == cut_una) tb_error("no ACK of session 0 was taken after the restart");
+  if (model.reject_count[REJ_LINK] != 1)
+    tb_error($sformatf("%0d decisions rejected for the link, the case needs 1",
+                       model.reject_count[REJ_LINK]));
+  $display("ACK_RESET: %0d orders of order port 0 in flight at rx_rst, %0d window rejects after it",
+           in_flight, model.reject_count[REJ_WINDOW] - window_rejects);
+  check_risk_state(8);
+endtask
+`endif
+
+string restart_names[] = '{"restart_cut", "order_ack_reset"};
 int restart_selected = -1;
 bit restart_done;
 
@@ -138,6 +315,12 @@ endfunction
 
 task automatic run_restart_test(input string name);
   foreach (restart_names[i]) if (restart_names[i] == name) restart_selected = i;
+`ifdef DZH_BUILD_SMALL
+  if (restart_selected == 1) begin
+    tb_error($sformatf("%s runs in the large build only", name));
+    return;
+  end
+`endif
   wait (restart_done);
 endtask
 
@@ -146,3 +329,11 @@ initial begin
   test_restart_cut();
   restart_done = 1;
 end
+`ifndef DZH_BUILD_SMALL
+
+initial begin
+  wait (restart_selected == 1);
+  test_order_ack_reset();
+  restart_done = 1;
+end
+`endif

@@ -70,11 +70,11 @@ frames are built from the template with the patched fields and RFC 1071 checksum
 The model also grants or refuses each session host frame in trigger order, holds a session after a
 refusal until the host releases it, and raises the session-down and host refusal events of the
 order unit. A session frame that names another order port than its session's is refused with
-REJ_WRONG_PORT, and that refusal holds the session like the others. Token refills are counted from the cycle in which the session table write returned,
-less 8 cycles, and tests that use refilling buckets keep every decision, token change and token
-read at least 24 cycles away from a refill as the model counts it. Queue and log room are kept
-when a test asks for them, and the test then sets them before each frame from the orders that are
-still queued.
+REJ_WRONG_PORT, and that refusal holds the session like the others. Token refills are counted
+from the cycle in which the session table write returned, less 8 cycles, and tests that use
+refilling buckets keep every decision, token change and token read at least 24 cycles away from a
+refill as the model counts it. Queue and log room are kept when a test asks for them, and the
+test then sets them before each frame from the orders that are still queued.
 
 A waiting packet is released when the other line's head passes it, when its own line is full,
 when its hold has run out, or when the other line is empty and down. A line is full when the
@@ -323,8 +323,8 @@ Tests
      - A 1,500-byte packet of a known trade and a filler is cut inside the filler on line A, first
        by a run of invalid sync headers and then by rx_rst, with every RX clock at +100 or -100
        ppm. The trade's order is judged as for a bad FCS, the cut packet is tainted and B's copy
-       is a duplicate. While A is down, a packet waiting on B after one lost on B is released with
-       a gap. After relock A's copies are duplicates and both lines trade again. The lock loss
+       is a duplicate. While A is down, B skips a packet and the packet after it must be released
+       at once with a gap. After relock A's copies are duplicates and both lines trade again. The lock loss
        must count one lock loss and 15 to 31 errored blocks, rx_rst neither, and MAC_RX CUT must
        read 2.
    * - ``top_line_errors``
@@ -534,9 +534,10 @@ Not yet checked
 * Token refills are predicted only where no decision, table access or token read comes within
   a margin of a refill, because the testbench knows the result cycle of a session table write
   only to within a few cycles. Window rejects are predicted only while the peer does not
-  acknowledge, or where the test sends each acknowledgement itself and the window is either
-  too wide for an acknowledgement to change an outcome or left alone while decisions are made. Queue and log room are predicted in ``large_random`` only, where each frame comes
-  after every order that can leave has left.
+  acknowledge, or where the test sends each acknowledgement itself and the window is either too
+  wide for an acknowledgement to change an outcome or left alone while decisions are made. Queue
+  and log room are predicted in ``large_random`` only, where each frame comes after every order
+  that can leave has left.
 * REJ_NO_STATE. No test produces it from the ports, and whether port traffic can meet its
   conditions has not been settled.
 * Event merging and lost records under a stalled host stream. The sinks keep every queue from

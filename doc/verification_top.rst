@@ -69,11 +69,12 @@ frames are built from the template with the patched fields and RFC 1071 checksum
 
 The model also grants or refuses each session host frame in trigger order, holds a session after a
 refusal until the host releases it, and raises the session-down and host refusal events of the
-order unit. Token refills are counted from the cycle in which the session table write returned,
-less 8 cycles, and tests that use refilling buckets keep every decision, token change and token
-read at least 24 cycles away from a refill as the model counts it. Queue and log room are kept
-when a test asks for them, and the test then sets them before each frame from the orders that are
-still queued.
+order unit. A session frame that names another order port than its session's is refused with
+REJ_WRONG_PORT, and that refusal holds the session like the others. Token refills are counted
+from the cycle in which the session table write returned, less 8 cycles, and tests that use
+refilling buckets keep every decision, token change and token read at least 24 cycles away from a
+refill as the model counts it. Queue and log room are kept when a test asks for them, and the
+test then sets them before each frame from the orders that are still queued.
 
 A waiting packet is released when the other line's head passes it, when its own line is full,
 when its hold has run out, or when the other line is empty and down. A line is full when the
@@ -106,7 +107,9 @@ from inside the simulation.
 
 Slow-path records are compared frame by frame, in each port's order, with the frames the model
 sends to the host: every frame of an order port and every feed port frame that does not go to
-the feed. The port, verdict, length, frame id, bytes and RX timestamp must match.
+the feed. The port, verdict, length, frame id, bytes and RX timestamp must match. An order port
+frame cut by rx_rst reaches the host with as many bytes as had passed the RX FIFO, which depends on
+the cycle of the cut, so its record must carry VERDICT_CUT and a leading part of the frame.
 
 The testbench keeps its own time. The counter is zero in the cycle of the first edge that samples
 ``core_rst`` low and steps by the reset increment from then on. The RX BFM records the ``rx_clk``
@@ -142,8 +145,11 @@ and parse counts above.
      - Zero.
    * - ``HOST`` TXI_FRAMES, ``RISK`` GRANTED
      - The host frames offered, and for GRANTED the session frames the model grants.
-   * - ``ORD`` REFUSED, ``RISK`` REFUSED
-     - The session frames the model refuses.
+   * - ``ORD`` PORT_REFUSED, REFUSED
+     - The session frames the model refuses with REJ_WRONG_PORT, and those it refuses for any
+       other reason.
+   * - ``RISK`` REFUSED
+     - Every session frame the model refuses.
    * - ``ORD`` TXI_DISCARDS
      - Zero.
    * - ``ORD`` LOG_ORDERS, ``HOST`` LOG_RECORDS
@@ -312,6 +318,15 @@ Tests
        duplicate. While A hunts, a packet that waits on B must be released at once with a gap,
        and after relock A's copies must be duplicates. LOCK_LOSSES must be 1 and ERRORED_BLOCKS
        15 to 31, because the header that drops lock may or may not count as received in lock.
+   * - ``top_restart_cut_p100``, ``top_restart_cut_m100``
+     - small
+     - A 1,500-byte packet of a known trade and a filler is cut inside the filler on line A, first
+       by a run of invalid sync headers and then by rx_rst, with every RX clock at +100 or -100
+       ppm. The trade's order is judged as for a bad FCS, the cut packet is tainted and B's copy
+       is a duplicate. While A is down, B skips a packet and the packet after it must be released
+       at once with a gap. After relock A's copies are duplicates and both lines trade again. The lock loss
+       must count one lock loss and 15 to 31 errored blocks, rx_rst neither, and MAC_RX CUT must
+       read 2.
    * - ``top_line_errors``
      - small
      - 300 packets led by B with A 10 us behind, ``rx_clk`` at +100 and -100 ppm, one bit flipped
@@ -362,6 +377,15 @@ Tests
        the frame on the reset port is lost, and the others are checked by the model. The order port reset gives link rejects. In the feed port test
        the cut packet shows a number of messages that depends on when the reset lands, so the
        feed counters and events are not compared there.
+   * - ``large_order_ack_reset``
+     - large
+     - ACKs of the exchange for two sessions of order port 0 arrive while their orders leave.
+       After an ACK that leaves room for three orders of session 0, rx_rst of the port cuts an
+       ACK with a wide window while orders of both sessions are on the wire or queued. Those
+       orders must leave whole, the cut ACK must not be applied, a decision while the port is
+       down is rejected with REJ_LINK, and after relock session 0 takes one order and has two
+       rejected with REJ_WINDOW. A later ACK opens the window, and every session's sequence
+       numbers stay contiguous.
    * - ``large_limits``
      - large
      - The token bucket (2 tokens every 400 cycles up to 3), a send window of nine orders and the
@@ -465,8 +489,16 @@ Tests
        injection stream is slower than the line.
    * - ``order_host_port``
      - large
-     - A session host frame whose descriptor names the other order port is refused, counted in
-       ``ORD_PORT_REFUSED`` and reported, and the session's later frames are unaffected.
+     - A session host frame whose descriptor names the other order port is refused with
+       REJ_WRONG_PORT, counted in PORT_REFUSED and reported, and holds the session. A second
+       frame of the session for its own port is refused with the same reason while the hold
+       stands. After RISK_HOST_RELEASE the session's frames leave in order with contiguous
+       sequence numbers. The same is shown behind an abortable order of a failed trigger that is
+       aborted on the wire, whose sequence number the first frame after the release takes.
+   * - ``large25_restart_cut``
+     - large
+     - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100
+       ppm.
    * - ``verdict_b_lead``
      - large
      - A packet on line B that waits above the expected number while 70 more packets of its line
@@ -502,8 +534,10 @@ Not yet checked
 * Token refills are predicted only where no decision, table access or token read comes within
   a margin of a refill, because the testbench knows the result cycle of a session table write
   only to within a few cycles. Window rejects are predicted only while the peer does not
-  acknowledge. Queue and log room are predicted in ``large_random`` only, where each frame comes
-  after every order that can leave has left.
+  acknowledge, or where the test sends each acknowledgement itself and the window is either too
+  wide for an acknowledgement to change an outcome or left alone while decisions are made. Queue
+  and log room are predicted in ``large_random`` only, where each frame comes after every order
+  that can leave has left.
 * REJ_NO_STATE. No test produces it from the ports, and whether port traffic can meet its
   conditions has not been settled.
 * Event merging and lost records under a stalled host stream. The sinks keep every queue from

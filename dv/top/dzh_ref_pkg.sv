@@ -474,10 +474,26 @@ package dzh_ref_pkg;
     // frames for the slow path, in each port's order
     tb_frame slow_frames[NUM_PORTS][$];
     int slow_verdicts[NUM_PORTS][$];
+    bit slow_cut[NUM_PORTS][$];
 
     function automatic void to_host(tb_frame frame, int verdict);
       slow_frames[frame.port].push_back(frame);
       slow_verdicts[frame.port].push_back(verdict);
+      slow_cut[frame.port].push_back(0);
+    endfunction
+
+    // An order port frame closed by rx_rst or a lock loss still goes to the host. How many of
+    // its bytes were through the RX FIFO depends on the cycle of the cut, so its record may hold
+    // any leading part of the frame.
+    function automatic void rx_frame_cut_host(tb_frame frame);
+      int port = frame.port;
+      frame_ids[port]++;
+      frame.frame_id = frame_ids[port] - 1;
+      frame.sof_cycle = edge_after(frame.sof_late) + 2;
+      verdicts[port][VERDICT_CUT]++;
+      slow_frames[port].push_back(frame);
+      slow_verdicts[port].push_back(VERDICT_CUT);
+      slow_cut[port].push_back(1);
     endfunction
 
     // A/B arbitration over the packets held in each line's buffer, head first
@@ -1031,23 +1047,16 @@ package dzh_ref_pkg;
       return committed[session] ? payload_length(templates[session]) : 0;
     endfunction
 
-    // A session host frame that names an order port other than its session's is refused when
-    // stored. Risk never sees it, so the session is not held and no window is reserved.
+    // Host frame reservations come in trigger order with the decisions around them. Any refusal
+    // holds the session, and every later request of it is refused with the reason that set the
+    // hold until the host releases it. A frame that names another order port than its session's
+    // is refused with REJ_WRONG_PORT. Returns the reason, REJ_NONE when granted.
     int port_refusals;
 
-    function automatic bit host_port_refused(int session, int port);
-      if (port < NUM_FEED_PORTS || port == NUM_FEED_PORTS + sessions[session].port) return 0;
-      port_refusals++;
-      raise_ord_event(FEV_HOST_REFUSED, session, 64'(port), REJ_NONE);
-      return 1;
-    endfunction
-
-    // Host frame reservations come in trigger order with the decisions around them. A refused
-    // request holds the session, and every later request of it is refused with the
-    // same reason until the host releases it. Returns the reason, REJ_NONE when granted.
-    function automatic int host_request(int session, int bytes);
+    function automatic int host_request(int session, int port, int bytes);
       int reason = REJ_NONE;
       if (host_held[session]) reason = held_reason[session];
+      else if (port != NUM_FEED_PORTS + risk_sess[session].port) reason = REJ_WRONG_PORT;
       else if (session_down[session]) reason = REJ_SESSION_DOWN;
       else if (port_down[risk_sess[session].port]) reason = REJ_LINK;
       else if (check_window && window_used[session] + bytes > longint'(sessions[session].peer_wnd))
@@ -1058,8 +1067,8 @@ package dzh_ref_pkg;
       end
       host_held[session] = 1;
       held_reason[session] = reason;
-      raise_ord_event(FEV_HOST_REFUSED, session, 64'(NUM_FEED_PORTS + sessions[session].port),
-                      reason);
+      if (reason == REJ_WRONG_PORT) port_refusals++;
+      raise_ord_event(FEV_HOST_REFUSED, session, 64'(port), reason);
       return reason;
     endfunction
 

@@ -45,9 +45,11 @@ module dzh_pcs_rx_fifo
   // write side
   // The free slot is loaded in every cycle and only the pointer waits for
   // the write decision, which keeps the decode off the write enables.
+  // Loads stop with write_open, because rx_rst clears the synchronized read
+  // pointer while the reader may still be taking the entries of a full FIFO.
   always_ff @(posedge rx_clk) begin
     for (int i = 0; i < FIFO_DEPTH; i++) begin
-      if (write_slot[i] && fill < FIFO_PW'(FIFO_DEPTH)) begin
+      if (write_slot[i] && write_open && fill < FIFO_PW'(FIFO_DEPTH)) begin
         storage[i] <= write_entry;
       end
     end

@@ -15,6 +15,8 @@ smtbmc bitwuzla
 [script]
 read_slang dzh_pkg.sv dzh_pcs_rx_pkg.sv dzh_pcs_rx_fifo.sv dzh_pcs_rx_read.sv dzh_sync_bits.sv dzh_rx_fifo_proof.sv --top dzh_rx_fifo_proof
 prep -top dzh_rx_fifo_proof
+# read_slang drops the gclk attribute, so the harness flops are made global clock flops here
+formalff -clk2ff w:global_clock %co:+[CLK] t:* %i
 
 [files]
 dzh_rx_fifo_proof.sv

@@ -16,7 +16,12 @@ module dzh_pcs_rx_chk
     input logic           [        1:0] take,
     input dzh_line_beat_t               beat,
     input logic           [FIFO_PW-1:0] write_bin,
-    input logic           [FIFO_PW-1:0] read_bin
+    input logic           [FIFO_PW-1:0] read_bin,
+    input entry_t                       write_entry,
+    input entry_t                       head,
+    input entry_t                       next,
+    input logic           [        1:0] write_state,
+    input logic           [        2:0] write_timer
 );
 
   logic open;
@@ -109,5 +114,68 @@ module dzh_pcs_rx_chk
   ) |-> FIFO_PW'(write_bin - seen) <= FIFO_PW'(FIFO_DEPTH) && FIFO_PW'(seen - $past(
       write_bin, 2
   )) <= FIFO_PW'(FIFO_DEPTH));
+
+  // entries as written, each with the last core rise by which it must be taken
+  localparam logic [1:0] WRITER_HOLD = 2'd0;
+
+  entry_t               written     [FIFO_DEPTH];
+  logic   [       31:0] due         [FIFO_DEPTH];
+  logic   [       31:0] session_of  [FIFO_DEPTH];
+  logic   [       31:0] core_rises;
+  logic   [       31:0] session;
+  logic                 read_ok_q;
+  logic   [FIFO_PW-1:0] ahead;
+  logic   [       31:0] session_now;
+  logic   [FIFO_AW-1:0] head_slot;
+  logic   [FIFO_AW-1:0] next_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      core_rises <= '0;
+      session    <= '0;
+      read_ok_q  <= 1'b0;
+    end else begin
+      core_rises <= core_rises + 1;
+      read_ok_q  <= read_ok;
+      if (read_ok && !read_ok_q) begin
+        session <= session + 1;
+      end
+    end
+  end
+
+  // An entry written while the reader runs is taken by core rise 2 * (entries ahead of it) + 4
+  // after its write. Entries written before the reader joins are not timed.
+  always_ff @(posedge rx_clk) begin
+    if (write) begin
+      written[write_bin[FIFO_AW-1:0]]    <= write_entry;
+      due[write_bin[FIFO_AW-1:0]]        <= core_rises + 32'(ahead) * 32'd2 + 32'd4;
+      session_of[write_bin[FIFO_AW-1:0]] <= read_ok ? session_now : '1;
+    end
+  end
+
+  assign ahead       = write_bin - read_bin;
+  assign session_now = read_ok && !read_ok_q ? session + 1 : session;
+  assign head_slot   = read_bin[FIFO_AW-1:0];
+  assign next_slot   = head_slot + 1'b1;
+
+  a_entry_unchanged :
+  assert property (@(posedge clk) disable iff (rst) read_ok && take != '0 |-> head == written[head_slot]);
+
+  a_next_unchanged :
+  assert property (@(posedge clk) disable iff (rst) read_ok && take == 2'd2 |-> next == written[next_slot]);
+
+  a_entry_in_time :
+  assert property (@(posedge clk) disable iff (rst)
+      read_ok && take != '0 && session_of[head_slot] == session_now |-> core_rises + 1 <= due[head_slot]);
+
+  a_next_in_time :
+  assert property (@(posedge clk) disable iff (rst)
+      read_ok && take == 2'd2 && session_of[next_slot] == session_now |->
+      core_rises + 1 <= due[next_slot]);
+
+  // the writer clears its pointer only once the reader has stopped
+  a_restart_reader_stopped :
+  assert property (@(posedge rx_clk) disable iff (rx_rst)
+      write_state == WRITER_HOLD && write_timer >= 3'd5 |-> !read_ok);
 
 endmodule

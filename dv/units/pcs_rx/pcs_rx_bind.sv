@@ -1,5 +1,7 @@
 bind dzh_pcs_rx dzh_pcs_rx_chk u_chk (
     .*,
     .write_bin(u_fifo.write_bin),
-    .read_bin (u_fifo.read_bin)
+    .read_bin(u_fifo.read_bin),
+    .write_state(u_fifo.write_state),
+    .write_timer(u_fifo.write_timer)
 );

@@ -531,24 +531,63 @@ module tb_pcs_rx;
   end
 
   // host access
+  // Requests are driven on the falling edge of clk, so the unit samples each one on exactly one
+  // rising edge, and every request seen at its port is checked against the one issued.
+  dzh_csr_req_t csr_pending[$];
+  int           csr_issued;
+  int           csr_seen;
+
+  task automatic csr_request(dzh_csr_req_t request);
+    @(negedge clk);
+    u_csr.req = request;
+    csr_pending.push_back(request);
+    csr_issued++;
+    @(negedge clk);
+    u_csr.req = '0;
+  endtask
+
   task automatic csr_write(logic [15:0] address, logic [31:0] value);
-    @(posedge clk);
-    u_csr.req <= '{valid: 1'b1, write: 1'b1, addr: address, wdata: value};
-    @(posedge clk);
-    u_csr.req <= '0;
+    csr_request('{valid: 1'b1, write: 1'b1, addr: address, wdata: value});
   endtask
 
   task automatic csr_read(logic [15:0] address, output logic [31:0] value);
     logic [31:0] early;
-    @(posedge clk);
-    u_csr.req <= '{valid: 1'b1, write: 1'b0, addr: address, wdata: '0};
-    @(posedge clk);
-    u_csr.req <= '0;
-    @(posedge clk);
+    csr_request('{valid: 1'b1, write: 1'b0, addr: address, wdata: '0});
     early = u_csr.rdata[CSR_T_PCS_RX+PORT];
-    @(posedge clk);
+    @(negedge clk);
     value = u_csr.rdata[CSR_T_PCS_RX+PORT];
     if (early != '0) fail($sformatf("read data of 0x%04h one cycle early", address));
+  endtask
+
+  initial begin
+    csr_issued = 0;
+    csr_seen   = 0;
+    forever begin
+      @(posedge clk);
+      if (dut.csr.req.valid) begin
+        csr_seen++;
+        if (csr_pending.size() == 0) begin
+          fail($sformatf("CSR request to 0x%04h at the unit that was not issued", dut.csr.req.addr
+               ));
+        end else if (dut.csr.req != csr_pending[0]) begin
+          fail($sformatf(
+               "CSR request to 0x%04h at the unit, 0x%04h issued",
+               dut.csr.req.addr,
+               csr_pending[0].addr
+               ));
+          void'(csr_pending.pop_front());
+        end else begin
+          void'(csr_pending.pop_front());
+        end
+      end
+    end
+  end
+
+  task automatic check_csr_requests();
+    $display("CSR requests issued %0d, seen at the unit %0d", csr_issued, csr_seen);
+    if (csr_seen != csr_issued || csr_pending.size() != 0) begin
+      fail($sformatf("%0d CSR requests issued but %0d seen at the unit", csr_issued, csr_seen));
+    end
   endtask
 
   task automatic csr_expect(logic [15:0] address, logic [31:0] mask, logic [31:0] value,
@@ -928,11 +967,7 @@ module tb_pcs_rx;
 
         // a read in the first cycle after the reset
         rst <= 1'b0;
-        u_csr.req <= '{valid: 1'b1, write: 1'b0, addr: reg_addr(PORT, PCS_RX_LOCK), wdata: '0};
-        @(posedge clk);
-        u_csr.req <= '0;
-        repeat (2) @(posedge clk);
-        data = u_csr.rdata[CSR_T_PCS_RX+PORT];
+        csr_read(reg_addr(PORT, PCS_RX_LOCK), data);
         if (data != PCS_RX_LOCK_RESET)
           fail($sformatf("first read after core reset gave 0x%08h", data));
       end
@@ -960,6 +995,128 @@ module tb_pcs_rx;
     if (beats_in_reset != 0) fail("beats during core reset");
     if (cuts != 1) fail("a core reset cut a frame");
     match_frames(1'b0, bits_sent);
+  endtask
+
+  // Restarts of the RX side inside a long frame, alternately by rx_rst and by a bit slip that
+  // costs block lock. The frame must close once with a bad verdict and carry no byte it was not
+  // sent before the restart, and every frame sent once lock is back must arrive good, once and in
+  // order.
+  task automatic test_restart(int rounds);
+    int      kind      [int];
+    int      good_count[int];
+    int      bad_count [int];
+    int      first;
+    int      last_good;
+    int      noise;
+    longint  at;
+    realtime slip_from [$];
+    realtime slip_to   [$];
+
+    send_random_frames(10);
+    wait_sent(20);
+    first = expected.size();
+    for (int round = 0; round < rounds; round++) begin
+      send_random_frames(pick(1, 4));
+      fork
+        send_frame(1400);
+        begin
+          wait_pushed(pick(300, 700));
+          at = bits_sent;
+          kind[expected.size()-1] = round % 2;
+          if (round % 2 == 0) begin
+            impaired.push_back('{first: at - 40 * W, last: at + longint'(RECOVER_WORDS * W)});
+            @(posedge rx_clk);
+            rx_rst <= 1'b1;
+            repeat (pick(1, 4)) @(posedge rx_clk);
+            rx_rst <= 1'b0;
+          end else begin
+            slip_request = 1;
+            slip_from.push_back($realtime);
+          end
+        end
+      join
+      send_idle(RECOVER_WORDS * W / 8);
+      wait_sent(0);
+      if (round % 2 == 1) slip_to.push_back($realtime);
+      if (!u_line.link.link_up) fail($sformatf("link not up after restart %0d", round));
+      send_random_frames(pick(2, 6));
+    end
+    send_idle(200);
+    wait_sent(50);
+    repeat (20) @(posedge clk);
+
+    last_good = -1;
+    noise = 0;
+    foreach (received[r]) begin
+      frame_c got;
+      int     number;
+      bit     good;
+      bit     after_slip;
+      got = received[r];
+      good = !got.error && !got.cut;
+
+      // a slipped stream decodes to random blocks until lock is lost, which can open frames
+      after_slip = 1'b0;
+      foreach (slip_from[i]) begin
+        if (got.rx_time.size() > 0 && got.rx_time[0] >= slip_from[i] && got.rx_time[0] <= slip_to[i])
+          after_slip = 1'b1;
+      end
+      if (after_slip) begin
+        noise++;
+        continue;
+      end
+      if (got.data.size() < 11) begin
+        if (good) fail($sformatf("received frame %0d of %0d bytes good", r, got.data.size()));
+        continue;
+      end
+      number = {got.data[10], got.data[9], got.data[8], got.data[7]};
+      if (number < 0 || number >= expected.size()) begin
+        fail($sformatf(
+             "received frame %0d (error %0d cut %0d) matches nothing", r, got.error, got.cut));
+        continue;
+      end
+      if (good) begin
+        good_count[number] = good_count.exists(number) ? good_count[number] + 1 : 1;
+        if (!same_bytes(expected[number], got)) begin
+          fail($sformatf("frame %0d received good with other bytes", number));
+        end
+        if (number <= last_good) fail($sformatf("frame %0d received after %0d", number, last_good));
+        last_good = number;
+      end else begin
+        bad_count[number] = bad_count.exists(number) ? bad_count[number] + 1 : 1;
+        if (!kind.exists(number)) begin
+          fail($sformatf("frame %0d received with error %0d cut %0d", number, got.error, got.cut));
+        end else if (kind[number] == 0) begin
+          // the bytes before rx_rst are those sent
+          if (!got.cut) fail($sformatf("frame %0d cut by rx_rst not closed with cut", number));
+          if (got.data.size() > expected[number].data.size()) begin
+            fail($sformatf("frame %0d cut by rx_rst longer than sent", number));
+          end else begin
+            foreach (got.data[i]) begin
+              if (got.data[i] != expected[number].data[i]) begin
+                fail($sformatf("frame %0d cut by rx_rst differs at byte %0d", number, i));
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+    for (int i = first; i < expected.size(); i++) begin
+      int good_seen;
+      int bad_seen;
+      good_seen = good_count.exists(i) ? good_count[i] : 0;
+      bad_seen  = bad_count.exists(i) ? bad_count[i] : 0;
+      if (kind.exists(i)) begin
+        if (good_seen != 0) fail($sformatf("restarted frame %0d received good", i));
+        if (bad_seen != 1) fail($sformatf("restarted frame %0d closed %0d times", i, bad_seen));
+      end else if (good_seen != 1 || bad_seen != 0) begin
+        fail($sformatf("frame %0d received good %0d and bad %0d times", i, good_seen, bad_seen));
+      end
+    end
+    $display("frames sent %0d, received %0d, restarted %0d, cut %0d, opened after a slip %0d",
+             expected.size() - first, received.size(), kind.size(), cuts, noise);
+    expect_counter(PCS_RX_LOCK_LOSSES, rounds / 2, "one lock loss per slip");
   endtask
 
   task automatic test_status();
@@ -1142,9 +1299,11 @@ module tb_pcs_rx;
       "framing": test_framing();
       "resets": test_resets();
       "status": test_status();
+      "restart": test_restart(8);
       default: fail({"unknown test ", test_name});
     endcase
     report_counters();
+    check_csr_requests();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

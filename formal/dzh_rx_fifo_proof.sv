@@ -202,6 +202,9 @@ module dzh_rx_fifo_proof
   end
 
   // induction strengthening
+  // rx_fifo_prove proves these with the properties, and rx_fifo_bmc leaves them out to keep its
+  // 40 steps within the time-out of make formal.
+`ifndef RX_FIFO_PROPERTIES_ONLY
 
   // power-up
   always_comb begin
@@ -487,5 +490,7 @@ module dzh_rx_fifo_proof
       end
     end
   end
+
+`endif
 
 endmodule

@@ -10,10 +10,12 @@ bmc: depth 40
 multiclock on
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
-read_slang dzh_pkg.sv dzh_pcs_rx_pkg.sv dzh_pcs_rx_fifo.sv dzh_pcs_rx_read.sv dzh_sync_bits.sv dzh_rx_fifo_proof.sv --top dzh_rx_fifo_proof
+prove: read_slang dzh_pkg.sv dzh_pcs_rx_pkg.sv dzh_pcs_rx_fifo.sv dzh_pcs_rx_read.sv dzh_sync_bits.sv dzh_rx_fifo_proof.sv --top dzh_rx_fifo_proof
+bmc: read_slang -D RX_FIFO_PROPERTIES_ONLY dzh_pkg.sv dzh_pcs_rx_pkg.sv dzh_pcs_rx_fifo.sv dzh_pcs_rx_read.sv dzh_sync_bits.sv dzh_rx_fifo_proof.sv --top dzh_rx_fifo_proof
 prep -top dzh_rx_fifo_proof
 # read_slang drops the gclk attribute, so the harness flops are made global clock flops here
 formalff -clk2ff w:global_clock %co:+[CLK] t:* %i

@@ -288,12 +288,15 @@ printed with its result. Work directories are written to ``build/formal``.
    * - ``rx_fifo_prove``, ``rx_fifo_bmc``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
      - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
-       the other in between. Each reset is a flop of its own domain, and both stay asserted
-       until both clocks have risen once. The writer follows the
-       write rule of ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
+       the other in between. Each reset is a flop of its own domain, asserted at any time, and both
+       stay asserted until both clocks have risen once. The writer follows the write rule of
+       ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
      - While both sides run, the pointers never hold more than FIFO_DEPTH entries, the reader never
-       sees more than were written or takes more than it sees, a tracked entry is read unchanged,
-       and an entry is offered to the reader by the second core clock rise after its write.
+       sees more than were written or takes more than it sees, and the write side never sees more
+       than FIFO_DEPTH in use. A tracked entry, written while the reader runs, is read unchanged
+       even when ``rx_rst`` comes before its read, is offered to the reader by the second core clock
+       rise after its write, and is taken by core clock rise 2a + 4, where a is the number of
+       entries ahead of it at its write.
      - unbounded, 40 global clock steps
 
 The write buffers of ``dzh_copy_pair`` have no guard, so their users must keep a load contract,
@@ -311,7 +314,7 @@ Results
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
 took about 4 min in all. The k-induction proofs use an induction depth of 3 or 4 cycles, 6 cycles
-in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
+in the book attempt and 8 steps of the global clock in the RX FIFO proof.
 
 .. list-table::
    :header-rows: 1
@@ -403,15 +406,15 @@ in the book attempt and 8 steps of the global clock in the RX FIFO attempt.
      - PASS
      - 5 s
    * - ``rx_fifo_bmc``
-     - smtbmc bitwuzla
+     - abc bmc3
      - depth 40
-     - FAIL, known issue
-     - 163 s
+     - PASS
+     - 77 s
    * - ``rx_fifo_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 19 s
+     - PASS
+     - 33 s
 
 Four proofs do not close and one bounded run fails. All five are listed in
 ``dv/lists/formal.known``. In ``host_slow_prove`` the harness has no invariant yet that ties the
@@ -422,15 +425,24 @@ keeps (entries in use, pushes known for the bank, keys whose bank is not known y
 Whether that state is reachable, and whether the copies always drain enough between pushes to
 prevent an overflow, is not proven. No bounded run reaches it either, because the RAM sweep after
 reset takes longer than any depth that finishes, and ``dzh_book`` has no parameter that shortens the
-sweep. In ``rx_fifo_prove`` the induction step fails on states around a restart of one side while
-the other still writes or reads, which the harness invariants do not yet describe. ``rx_fifo_bmc``
-runs the same harness for 40 steps of the global clock from reset and fails at step 25 on one of the
-invariants added for the induction step (after five cycles of the writer in its restart state, the
-core side no longer sees ``write_active``). Whether the invariant or the FIFO is wrong has not been
-diagnosed, so the FIFO properties hold only for the first 24 steps. In ``risk_wb_prove``, ``abc
+sweep. In ``risk_wb_prove``, ``abc
 pdr`` does not finish within its time-out of 120 s, and k-induction with invariants on the writes
 waiting per copy did not close either. ``risk_wb_bmc`` covers the same property for 16 cycles from
 reset, and ``risk_wb_small`` proves it at half the buffer depth.
+
+``rx_fifo_prove`` describes the restart handshake with counters, kept for each clock, of the rises
+that sampled the writer stopped, the writer stopped at pointer zero and the published read pointer
+at zero. Because neither clock rises twice without the other, each count bounds the count of the
+other clock, and the states of both sides and of the four synchronizer stages follow from the
+counts. The harness flops are turned into flops of the implicit global clock in the script, because
+``read_slang`` does not pass on the ``gclk`` attribute, so every solver step is one global clock
+cycle. ``rx_fifo_bmc`` checks the properties alone, without the induction invariants, which the
+unbounded proof covers. A core reset loads both stages of the ``write_active`` synchronizer with
+ones while the reader is inactive, so an invariant that required the core side to see the writer
+stopped five cycles into its restart does not hold and was replaced. The same harness run on the
+FIFO before its free-slot load was gated by ``write_open`` fails the induction step on the tracked
+entry. There ``rx_rst`` clears the synchronized read pointer of a full FIFO, and the free slot,
+which is then the head the reader still takes, is overwritten.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather
@@ -477,7 +489,7 @@ Design review rows
    * - 14, book write buffer
      - ``book_wb_prove``, undecided
    * - 3 and 16, RX clock-crossing FIFO
-     - ``rx_fifo_prove``, undecided, and ``rx_fifo_bmc``, failing on a harness invariant
+     - ``rx_fifo_prove`` (unbounded) and ``rx_fifo_bmc`` (40 global clock steps)
 
 Simulation forms
 ~~~~~~~~~~~~~~~~
@@ -501,7 +513,12 @@ tests with ``--assert``.
    * - ``dzh_pcs_rx_chk``
      - ``a_held_range``, ``a_avail_held`` and ``a_sync_delay``: the pointer distance stays within
        FIFO_DEPTH, the reader sees no more than was written, and the synchronized write pointer
-       is never older than the write pointer two core clock cycles earlier.
+       is never older than the write pointer two core clock cycles earlier. ``a_entry_unchanged``
+       and ``a_next_unchanged``: every entry taken is the one last written to its slot.
+       ``a_entry_in_time`` and ``a_next_in_time``: an entry written while the reader runs is taken
+       by core clock rise 2a + 4 after its write. ``a_restart_reader_stopped``: the reader has
+       stopped by the fifth ``rx_clk`` cycle of the writer's restart, before the write pointer is
+       cleared.
    * - ``dzh_book_chk``
      - The existing write buffer assertion ``a_push_has_room``.
    * - ``dzh_risk_chk``

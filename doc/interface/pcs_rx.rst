@@ -192,7 +192,7 @@ only at 25G.
      - +200 and -200 ppm
      - 1 or more characters
      - 4.00
-     - 6.01
+     - 6.95
 
 At 10G a terminate and the next start share an RX word only when the gap is below the minimum of 5
 characters, so with legal gaps no entry is split and the latency is 4 to 5 cycles.
@@ -255,10 +255,11 @@ Resets
 ^^^^^^
 
 ``rx_rst`` alone drops lock and stops the FIFO writes. The reader sees this within three cycles of
-``clk``. It then discards what is left in the FIFO and, if a frame is open on ``line.beat``, closes
-it with a beat that has ``cut`` set and ``count`` zero. When ``rx_rst`` ends, the front end restarts
-the FIFO with both pointers at zero, and the first frame forwarded is the first frame to start after
-lock is regained.
+``clk``. Entries it takes in those cycles are delivered unchanged, even from a full FIFO, so a frame
+cut by ``rx_rst`` carries only bytes received before the reset. The reader then discards what is
+left in the FIFO and, if a frame is open on ``line.beat``, closes it with a beat that has ``cut`` set
+and ``count`` zero. When ``rx_rst`` ends, the front end restarts the FIFO with both pointers at zero,
+and the first frame forwarded is the first frame to start after lock is regained.
 
 ``rst`` alone leaves the front end locked at 10G. It also returns CTRL.RATE to 10G, so a port that
 ran at 25G restarts block lock at 10G and must be set to 25G again. While ``rst`` is asserted,
@@ -267,7 +268,7 @@ the reset, stops writing, restarts the FIFO once the reader is out of reset, and
 until the next start, so the first frame forwarded is whole. During ``rst`` the link state has only
 ``in_reset`` set, and ``in_reset`` stays set until the FIFO has restarted. A restart is a handshake
 of both sides through the synchronizers. In the unit testbench ``in_reset`` fell 16 cycles after
-``rx_rst`` ended and 13 cycles after ``rst`` ended.
+``rx_rst`` ended and 14 cycles after ``rst`` ended.
 
 The first CSR request after ``rst`` is accepted in the first cycle after it is released.
 

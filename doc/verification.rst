@@ -314,12 +314,15 @@ printed with its result. Work directories are written to ``build/formal``.
    * - ``rx_fifo_prove``, ``rx_fifo_bmc``
      - ``dzh_pcs_rx_fifo`` with its two ``dzh_sync_bits`` synchronizers and ``dzh_pcs_rx_read``.
      - Both clocks are toggles of a global clock, and neither clock rises twice without a rise of
-       the other in between. Each reset is a flop of its own domain, and both stay asserted
-       until both clocks have risen once. The writer follows the
-       write rule of ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
+       the other in between. Each reset is a flop of its own domain, asserted at any time, and both
+       stay asserted until both clocks have risen once. The writer follows the write rule of
+       ``dzh_pcs_rx_decode`` without its idle hold, which only holds writes back.
      - While both sides run, the pointers never hold more than FIFO_DEPTH entries, the reader never
-       sees more than were written or takes more than it sees, a tracked entry is read unchanged,
-       and an entry is offered to the reader by the second core clock rise after its write.
+       sees more than were written or takes more than it sees, and the write side never sees more
+       than FIFO_DEPTH in use. A tracked entry, written while the reader runs, is read unchanged
+       even when ``rx_rst`` comes before its read, is offered to the reader by the second core clock
+       rise after its write, and is taken by core clock rise 2a + 4, where a is the number of
+       entries ahead of it at its write.
      - unbounded, 40 global clock steps
 
 The write buffers of ``dzh_copy_pair`` have no guard, so their users must keep a load contract,
@@ -338,9 +341,9 @@ Results
 
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
 took about 4 min in all. The ``risk_prefetch_prove`` and ``risk_wb_prove`` rows are from a later
-run of the four risk proofs alone, also with two jobs, at a load of about 20. The k-induction proofs use an induction
-depth of 3 or 4 cycles, 6 cycles in the book attempt and 8 steps of the global clock in the RX FIFO
-attempt.
+run of the four risk proofs alone, also with two jobs, at a load of about 20, and the RX FIFO rows
+from a run of those two proofs alone. The k-induction proofs use an induction depth of 1 to 4
+cycles and 8 steps of the global clock in the RX FIFO proof.
 
 .. list-table::
    :header-rows: 1
@@ -437,36 +440,43 @@ attempt.
      - PASS
      - 5 s
    * - ``rx_fifo_bmc``
-     - smtbmc bitwuzla
+     - abc bmc3
      - depth 40
-     - FAIL, known issue
-     - 163 s
+     - PASS
+     - 77 s
    * - ``rx_fifo_prove``
      - smtbmc bitwuzla
      - unbounded
-     - UNKNOWN, known issue
-     - 19 s
+     - PASS
+     - 33 s
 
-Three proofs do not close and one bounded run fails. All four are listed in
-``dv/lists/formal.known``. In ``host_slow_prove`` the harness has no invariant yet that ties the
-rows in use to the lengths of the frames queued for the host, so the induction step fails on the row
-count. In ``book_wb_prove`` the induction step fails. In its counterexample a host state write is
-granted while a bank holds three entries and keys are in flight, so the count that the stall rule
-keeps (entries in use, pushes known for the bank, keys whose bank is not known yet) reaches nine.
-Whether that state is reachable, and whether the copies always drain enough between pushes to
-prevent an overflow, is not proven. No bounded run reaches it either, because the RAM sweep after
-reset takes longer than any depth that finishes, and ``dzh_book`` has no parameter that shortens the
-sweep. In ``rx_fifo_prove`` the induction step fails on states around a restart of one side while
-the other still writes or reads, which the harness invariants do not yet describe. ``rx_fifo_bmc``
-runs the same harness for 40 steps of the global clock from reset and fails at step 25 on one of the
-invariants added for the induction step (after five cycles of the writer in its restart state, the
-core side no longer sees ``write_active``). Whether the invariant or the FIFO is wrong has not been
-diagnosed, so the FIFO properties hold only for the first 24 steps.
+Every proof passes, and ``dv/lists/formal.known`` is empty. ``book_wb_prove`` did not close while
+a host state write was granted on its bank's occupancy alone. A bounded run on a copy of
+``dzh_book`` with a three-row sweep then reached a state, twelve cycles after reset, in which the
+entries in use, the pushes the stall rule counts and the keys the feed may still show exceed the
+eight entries of the buffer. Since a state write is granted only while that count leaves room, the
+count is inductive and the proof closes at depth 2. ``host_slow_prove`` closes at depth 1 with an
+invariant that the queued frames form a chain of rows from the free pointer to the frame being
+packed, each as long as its length needs.
 
 ``risk_prefetch_prove`` was also run once with each of its two timing assumptions relaxed by one
 cycle (a decision 2 cycles after its prefetch, and a hit in the last cycle of the sweep). Both runs
 ended in a failed induction step. ``risk_wb_bmc`` run with WB_DEPTH = 4 and a bucket of 8 fails at
 step 3 on ``overflow``.
+
+``rx_fifo_prove`` describes the restart handshake with counters, kept for each clock, of the rises
+that sampled the writer stopped, the writer stopped at pointer zero and the published read pointer
+at zero. Because neither clock rises twice without the other, each count bounds the count of the
+other clock, and the states of both sides and of the four synchronizer stages follow from the
+counts. The harness flops are turned into flops of the implicit global clock in the script, because
+``read_slang`` does not pass on the ``gclk`` attribute, so every solver step is one global clock
+cycle. ``rx_fifo_bmc`` checks the properties alone, without the induction invariants, which the
+unbounded proof covers. A core reset loads both stages of the ``write_active`` synchronizer with
+ones while the reader is inactive, so an invariant that required the core side to see the writer
+stopped five cycles into its restart does not hold and was replaced. The same harness run on the
+FIFO before its free-slot load was gated by ``write_open`` fails the induction step on the tracked
+entry. There ``rx_rst`` clears the synchronized read pointer of a full FIFO, and the free slot,
+which is then the head the reader still takes, is overwritten.
 
 Four proofs were also run once on a copy of the RTL with one planted fault each. None of them
 passed. The basecase depths are short, so three of them ended in a failed induction step rather
@@ -513,7 +523,7 @@ Design review rows
    * - 14, book write buffer
      - ``book_wb_prove``, undecided
    * - 3 and 16, RX clock-crossing FIFO
-     - ``rx_fifo_prove``, undecided, and ``rx_fifo_bmc``, failing on a harness invariant
+     - ``rx_fifo_prove`` (unbounded) and ``rx_fifo_bmc`` (40 global clock steps)
 
 Simulation forms
 ~~~~~~~~~~~~~~~~
@@ -537,7 +547,12 @@ tests with ``--assert``.
    * - ``dzh_pcs_rx_chk``
      - ``a_held_range``, ``a_avail_held`` and ``a_sync_delay``: the pointer distance stays within
        FIFO_DEPTH, the reader sees no more than was written, and the synchronized write pointer
-       is never older than the write pointer two core clock cycles earlier.
+       is never older than the write pointer two core clock cycles earlier. ``a_entry_unchanged``
+       and ``a_next_unchanged``: every entry taken is the one last written to its slot.
+       ``a_entry_in_time`` and ``a_next_in_time``: an entry written while the reader runs is taken
+       by core clock rise 2a + 4 after its write. ``a_restart_reader_stopped``: the reader has
+       stopped by the fifth ``rx_clk`` cycle of the writer's restart, before the write pointer is
+       cleared.
    * - ``dzh_book_chk``
      - The existing write buffer assertion ``a_push_has_room``.
    * - ``dzh_risk_chk``

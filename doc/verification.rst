@@ -518,10 +518,10 @@ Design review rows
      - ``feed_arb_model_prove`` (unbounded), ``feed_arb_bmc`` (10 cycles)
    * - 10, host queues
      - ``recq_rej``, ``recq_evt``, ``recq_evt_small``, ``host_writers_small``,
-       ``host_writers_large``, and ``host_slow_prove`` (undecided). The order log and the event
+       ``host_writers_large``, and ``host_slow_prove``. The order log and the event
        merge logic of ``dzh_host_evt`` are not covered.
    * - 14, book write buffer
-     - ``book_wb_prove``, undecided
+     - ``book_wb_prove``, and ``risk_wb_prove`` for the risk banks
    * - 3 and 16, RX clock-crossing FIFO
      - ``rx_fifo_prove`` (unbounded) and ``rx_fifo_bmc`` (40 global clock steps)
 

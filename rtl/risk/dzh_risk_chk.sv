@@ -4,24 +4,23 @@ module dzh_risk_chk
 (
     input logic                                     clk,
     input logic                                     rst,
-    input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions        [NUM_VENUES],
-    input risk_view_t                               slot_view        [NUM_VENUES][MSG_SLOTS],
+    input dzh_decision_t    [   MSG_SLOTS-1:0]      decisions     [NUM_VENUES],
+    input risk_view_t                               slot_view     [NUM_VENUES][MSG_SLOTS],
     input dzh_order_t       [  RISK_LANES-1:0]      order,
-    input dzh_reject_t                              reject           [RISK_LANES],
+    input dzh_reject_t                              reject        [RISK_LANES],
     input logic             [NUM_SESSIONS-1:0][2:0] room,
     input logic             [       LOG_W-1:0]      log_room,
-    input logic                                     overflow         [NUM_VENUES],
-    input dzh_prefetch_t                            pre              [NUM_VENUES],
-    input logic                                     host_pre_issue   [NUM_VENUES],
+    input logic                                     overflow      [NUM_VENUES],
+    input dzh_prefetch_t                            pre           [NUM_VENUES],
+    input logic                                     host_pre_issue[NUM_VENUES],
     input logic             [     INSTR_W-1:0]      host_pre_instr,
-    input risk_commit_bus_t                         commit           [NUM_VENUES],
-    input logic                                     init_done        [NUM_VENUES],
-    // idle by default, so a bind that leaves them out keeps the hold checks vacuous
-    input dzh_hostres_req_t                         hostres_req = '0,
-    input dzh_hostres_rsp_t                         hostres_rsp = '0,
-    input risk_sess_cfg_t   [NUM_SESSIONS-1:0]      session_cfg = '0,
-    input logic             [NUM_SESSIONS-1:0]      host_hold = '0,
-    input logic             [NUM_SESSIONS-1:0]      hold_release = '0
+    input risk_commit_bus_t                         commit        [NUM_VENUES],
+    input logic                                     init_done     [NUM_VENUES],
+    input dzh_hostres_req_t                         hostres_req,
+    input dzh_hostres_rsp_t                         hostres_rsp,
+    input risk_sess_cfg_t   [NUM_SESSIONS-1:0]      session_cfg,
+    input logic             [NUM_SESSIONS-1:0]      host_hold,
+    input logic             [NUM_SESSIONS-1:0]      hold_release
 );
 
   dzh_decision_t [RISK_LANES-1:0] lane_now;

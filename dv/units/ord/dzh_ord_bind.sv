@@ -19,4 +19,20 @@ module dzh_ord_bind;
       .return_seq    (return_seq),
       .tx_end_aborted(tx_end_aborted)
   );
+
+  bind dzh_ord_txi dzh_ord_txi_chk u_txi_chk (
+      .clk         (clk),
+      .rst         (rst),
+      .head_start  (head_start),
+      .head_buf    (head_buf),
+      .head_desc   (head_desc),
+      .release_en  (release_en),
+      .release_buf (release_buf),
+      .hostres_req (hostres_req),
+      .hostres_rsp (hostres_rsp),
+      .event_push  (ev_refused),
+      .event_reason(refused_event.reason),
+      .refuse      (refuse),
+      .port_refuse (port_refuse)
+  );
 endmodule

@@ -12,7 +12,12 @@ bind dzh_risk dzh_risk_chk u_risk_chk (
     .host_pre_issue(host_pre_issue),
     .host_pre_instr(table_index[INSTR_W-1:0]),
     .commit        (commit),
-    .init_done     (venue_init_done)
+    .init_done     (venue_init_done),
+    .hostres_req   (risk.hostres_req),
+    .hostres_rsp   (risk.hostres_rsp),
+    .session_cfg   (u_check.u_session.cfg),
+    .host_hold     (u_check.u_session.hold),
+    .hold_release  (hold_release)
 );
 
 bind dzh_risk_bank dzh_risk_bank_chk #(

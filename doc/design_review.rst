@@ -313,8 +313,84 @@ quantity. One reviewer worked cases through the revision.
        own port. That order aborts and its range is lost.
      - minor
      - A session host frame leaves on its session's own order port. A descriptor naming another
-       port is refused and counted in ``ORD_PORT_REFUSED``.
+       port is refused with ``REJ_WRONG_PORT``, holds its session (row 31) and is counted in
+       ``ORD_PORT_REFUSED``.
      - ``ord_host_port``, ``ord_host_port_25g``, and ``order_host_port`` at the top level
+
+Release review
+--------------
+
+A reading of the RTL, the tests, the known lists and a CI run before the release found the cases
+below. Rows 29 and 33 were found by the proofs that the reading asked for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - ``rx_rst`` clears the write side's copy of the read pointer at once, while the reader still
+       takes entries for up to three core cycles. With a full FIFO the free-slot load overwrites
+       the head entry that the reader is about to take, so bytes that were never received can
+       reach the line beat before the cut.
+     - critical
+     - The free-slot load also needs ``write_open``, which falls with ``rx_rst`` and with the
+       reader's reset. No cycle is added to the RX path.
+     - ``rx_fifo_prove`` (a tracked entry is read unchanged through a restart of either side, and
+       by core rise 2a + 4 after its write) and ``rx_fifo_bmc`` (40 global clock steps),
+       ``a_entry_unchanged`` and ``a_entry_in_time`` in ``dzh_pcs_rx_chk``, the unit tests
+       ``pcs_rx_restart_p100``, ``pcs_rx_restart_m100``, ``pcs_rx_25g_restart_p100`` and
+       ``pcs_rx_25g_restart_m100``, which do not fill the FIFO, and at the top level
+       ``top_restart_cut_p100``, ``top_restart_cut_m100`` and ``large25_restart_cut`` (lock loss
+       and ``rx_rst`` in mid-frame at +100 and -100 ppm).
+   * - 30
+     - Two CSR writes issued from one line of the order unit testbench in consecutive cycles lose
+       the second, because Verilator commits the nonblocking assignments of an inlined task in
+       source order. The "25G" order unit tests ran their order ports at 10G and passed.
+     - major
+     - The unit testbenches drive the CSR and table buses through clocking blocks or blocking
+       assignments at the falling edge, and a request monitor on each bus fails a test on any
+       request lost, doubled, held or issued during reset.
+     - ``dzh_req_monitor`` in every unit testbench, and every unit test of ``make test``
+   * - 31
+     - A session host frame for another order port is refused without holding its session, so
+       the host's next frame of the session takes the sequence number first and the session's
+       byte stream leaves out of order.
+     - major
+     - Risk refuses such a frame with ``REJ_WRONG_PORT`` ahead of every other reason, and the
+       refusal holds the session like any other until ``RISK_HOST_RELEASE``.
+     - ``risk_host_port``, ``risk_small_host_port``, ``ord_host_port``, ``ord_host_port_25g``,
+       and at the top level ``order_host_port`` (the reason, the hold of a later frame for the
+       right port, the release and contiguous sequence numbers, also behind an aborted order)
+   * - 32
+     - Whether port traffic can produce ``REJ_NO_STATE`` was not settled, and no test produced it.
+     - minor
+     - None needed. Under the guarantees that the risk part of the specification lists for the
+       units upstream, every decision finds its prefetch entry ready, so the reason is a
+       defensive check only.
+     - ``risk_prefetch_prove``, and ``a_decision_state`` and ``a_no_state`` in
+       ``dzh_risk_chk`` in every risk unit test
+   * - 33
+     - A book state write is granted on its bank's occupancy alone, so the write buffer can be
+       promised more entries than it has: the entries in use, the pushes the stall rule counted
+       and the keys the feed may still show exceed its eight entries twelve cycles after reset in
+       a bounded run.
+     - major
+     - A state write is granted only while the bank's stall count, with the write, stays within
+       the stall limit.
+     - ``book_wb_prove``, ``a_bank_demand`` in ``dzh_book_chk``, and ``book_host_pressure`` and
+       ``book_host_pressure_small``, which reach the old state
+   * - 34
+     - No test reset an order port while exchange segments were arriving on its RX path, so the
+       session state after such a cut was not shown.
+     - minor
+     - None needed. The test found no fault.
+     - ``large_order_ack_reset`` (orders in flight leave whole, the cut ACK is not applied and
+       the window rejects after relock follow the last ACK taken)
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

@@ -148,8 +148,9 @@ Second review
      - Each bank is two single-port copies. A read goes to the copy with fewer writes waiting and
        every write goes to both.
      - ``book_same_bank``. The proofs ``copy_pair_prove`` (the write buffer of a copy pair never
-       overflows under its load contract) and ``risk_wb_small`` pass. ``book_wb_prove`` and
-       ``risk_wb_prove`` at full depth are undecided and listed as known issues.
+       overflows under its load contract), ``risk_wb_small``, ``risk_wb_prove`` (the risk bank at its
+       full depth of 8 entries) and ``book_wb_prove`` (every book bank, after the fix of row 33)
+       pass.
    * - 15
      - A lost order segment keeps the peer window closed. Two session host frames fill the port's
        host buffers while waiting for window space, so the raw retransmission that would open the

@@ -261,5 +261,6 @@ module dzh_top_tb;
   `include "dzh_top_tests_verdict.svh"
   `include "dzh_top_tests.svh"
   `include "dzh_top_tests_25g.svh"
+  `include "dzh_top_tests_flood.svh"
 
 endmodule

@@ -872,6 +872,7 @@ initial begin
     "rx_reset": test_rx_reset();
     "line_rate_64": test_line_rate("line_rate_64.pcap");
     "line_rate_1500": test_line_rate("line_rate_1500.pcap");
+    "large_reject_flood": run_flood_test();
     default: if (is_large_test(test_name)) run_large_test(test_name);
     else if (is_abort_test(test_name)) run_abort_test(test_name);
     else if (is_order_test(test_name)) run_order_test(test_name); else begin

@@ -1296,6 +1296,8 @@ module tb_feed;
     end
   endtask
 
+  `include "feed_lag_drain.svh"
+
   task automatic run_directed_test();
     string case_name;
     longint unsigned seq;
@@ -1527,6 +1529,8 @@ module tb_feed;
           step(STEP_SEND, 1, q[i]);
         end
       end
+
+      "lag_drain": lag_drain(seq);
 
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase

@@ -10,7 +10,9 @@
   bit drain_poll_stop;
   bit drain_poll_done;
   int drain_waits_seen;
-  int drain_peak_queue;
+  int drain_peak_held;
+  int drain_last_started = -1;
+  int drain_index[int];
 
   // a packet and its idle cycles fill exactly one slot, so the lag stays fixed
   task automatic slot_send(int line, packet p);
@@ -43,9 +45,18 @@
   endtask
 
   always @(posedge clk) begin
-    if (!rst && int'(u_dut.u_line_a.queue_count) > drain_peak_queue)
-      drain_peak_queue = int'(u_dut.u_line_a.queue_count);
+    if (!rst && line_a.payload.valid && line_a.payload.first &&
+        drain_index.exists(int'(line_a.payload.frame_id)))
+      drain_last_started = drain_index[int'(line_a.payload.frame_id)];
   end
+
+  // packets of line A that have started and are not yet shown whole
+  function automatic void note_held(longint unsigned first_seq);
+    int held;
+    if (exp_msgs.size() == 0) return;
+    held = drain_last_started - int'((exp_msgs[0].seq - first_seq) / DRAIN_MESSAGES) + 1;
+    if (held > drain_peak_held) drain_peak_held = held;
+  endfunction
 
   task automatic lag_drain(longint unsigned first_seq);
     longint unsigned seq = first_seq;
@@ -81,6 +92,7 @@
 
       if (lost_a || lost_both) events++;
       if (lost_both) gaps++;
+      drain_index[p.frame_id] = i;
       if (!lost_a && !lost_both) slot_send(0, p);
       else line_idle(0, LINE_SLOT);
       if (!lost_both) slot_send(1, q);
@@ -111,19 +123,24 @@
       sent_length.push_back(q.data.size());
       oldest = (exp_msgs.size() > 0) ? int'((exp_msgs[0].seq - first_seq) / DRAIN_MESSAGES) : i;
       while (sent_index.size() > 0 && sent_index[0] < oldest - 2 * LAG_SLOTS - 4) begin
-        forget_frame(sent_ids.pop_front(), sent_length.pop_front());
+        int id = sent_ids.pop_front();
+        forget_frame(id, sent_length.pop_front());
+        drain_index.delete(id);
         void'(sent_index.pop_front());
       end
-      while (drive_a.size() > 2 * LINE_SLOT) @(negedge clk);
+      while (drive_a.size() > 2 * LINE_SLOT) begin
+        @(negedge clk);
+        note_held(first_seq);
+      end
     end
 
     wait_drained(200);
     drain_poll_stop = 1;
     wait (drain_poll_done);
     model_count["frames"] = frames;
-    $display("lag drain: %0d packets, %0d frames, %0d messages, %0d losses, %0d gaps, %0d waits seen, peak line A queue %0d, %0d cycles",
+    $display("lag drain: %0d packets, %0d frames, %0d messages, %0d losses, %0d gaps, %0d waits seen, at most %0d packets held on line A, %0d cycles",
              packets, frames, model_count["messages"], events, gaps, drain_waits_seen,
-             drain_peak_queue, cycle - start_cycle);
+             drain_peak_held, cycle - start_cycle);
     if (drain_waits_seen != events)
       fail($sformatf("line A waited %0d times, the losses make it wait %0d times", drain_waits_seen, events));
     if ((model_count.exists("gaps") ? model_count["gaps"] : 0) != gaps)

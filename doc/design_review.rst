@@ -4,7 +4,7 @@ Dezhou-T2T design review
 The plan was reviewed before any design work by reviewers who had no part in it, working concrete
 cases through it. A second review of the plan followed, and the Murphi models and the unit work
 found further cases. Each row gives the failing case, its severity, the fix now in the design, and
-the test or run that covers it. A row whose covering test is not written yet says so.
+the test or run that covers it.
 
 Plan review
 -----------
@@ -91,8 +91,13 @@ Plan review
      - critical
      - 8 KiB per line in one 256 x 256 macro with 32-byte gathered writes and a read register,
        using under a third of the cycles for writes.
-     - ``feed_rate_25g_big`` and ``feed_rate_25g_64b`` run line rate without loss. The test with
-       one line lagging across a gap, so that packets wait and drain, is not written yet.
+     - ``feed_rate_25g_big`` and ``feed_rate_25g_64b`` run line rate without loss.
+       ``feed_lag_drain_25g`` runs 2,000 packets of 91 messages at 25G with line B eight packet
+       slots behind line A. Every 64 packets A loses one packet that B carries and one that
+       neither line carries, so A's packets wait behind the missing number, up to 10 at a time,
+       and drain while A keeps arriving. Every wait is seen in FEED_STATUS, every gap is
+       reported, and every message is shown once and in order with none dropped.
+       ``feed_lag_drain_25g_20k`` of ``make test-long`` does the same over 20,000 packets.
    * - 10
      - With a session's token bucket empty, rejects come at about 1.15 per cycle across both
        venues, overflowing a single event queue, so gap reports are lost or decisions stall.
@@ -102,8 +107,13 @@ Plan review
        No host queue back-pressures the decision path.
      - ``host_reject``, ``host_event``, ``risk_tokens_window``, and the proofs ``recq_rej``,
        ``recq_evt``, ``host_writers_small`` and ``host_writers_large`` of make formal (no record
-       of the reject and event queues is lost or duplicated). The top-level test with a rule
-       firing at message rate on both venues while gaps occur is not written yet.
+       of the reject and event queues is lost or duplicated). At the top level
+       ``large_reject_flood`` runs all four feed ports at 25G with every message deciding on a
+       session with an empty bucket and no refill or on a killed session, about one reject per
+       cycle across both venues, while gaps occur. The reject counters equal the model, the
+       records read are the model's rejects in order, REJ_RECORDS + REJ_LOST equals the rejects,
+       every gap report arrives, no packet is dropped, and probe orders on two other sessions
+       leave at 21 cycles.
    * - 11
      - The 32 x 8 decoder descriptors exceed 4,096 bits, so the wrapper rule forces them into a
        macro read a cycle after the type byte.

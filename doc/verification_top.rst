@@ -521,6 +521,17 @@ Tests
      - large
      - Latency at 10G with the RX clocks at +-100 ppm over 500 triggers. ``make test-long`` runs
        ``large_latency_10g`` with 10,000.
+   * - ``large_reject_flood``
+     - large
+     - All four feed ports at 25G with frames of 90 trade messages, each deciding on a session
+       with an empty token bucket and no refill or on a killed session, while line B runs three
+       frames behind line A and A loses packets, some of them on both lines. With the reject
+       stream stalled from empty exactly 18 records must be kept. The stream then drains at its
+       own pace through the rest of the flood. The reject counters per reason and per session must
+       equal the model, the records read must be the model's rejects of their venue in order,
+       REJ_RECORDS must equal the records read and REJ_RECORDS + REJ_LOST the rejects, every gap
+       must be reported and no packet dropped, and probe triggers on two other sessions must meet
+       the 25G latency limit and spread.
 
 The requirement for the line-rate tests is 20,000 frames per port. The 64-byte test runs the full
 count. The 1,500-byte test runs 2,000 frames in CI, and ``make test-long`` runs
@@ -538,10 +549,9 @@ Not yet checked
   wide for an acknowledgement to change an outcome or left alone while decisions are made. Queue
   and log room are predicted in ``large_random`` only, where each frame comes after every order
   that can leave has left.
-* REJ_NO_STATE. No test produces it from the ports, and whether port traffic can meet its
-  conditions has not been settled.
-* Event merging and lost records under a stalled host stream. The sinks keep every queue from
-  filling, so the counters of merged and lost records are only checked at zero.
+* Event merging under a stalled host stream. The sinks keep the event and slow-path queues from
+  filling, so the counters of merged and lost events are only checked at zero. Lost reject
+  records are checked in ``large_reject_flood``.
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
   the model cannot follow. The impairment tests place their flips where the outcome is defined.
 * ppm offsets on the order ports, other than the abortable-mode tests at +-100 ppm.

@@ -7,8 +7,10 @@ import json
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
+import tempfile
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -124,7 +126,56 @@ def long_coverage_setup(path):
     return start is not None and number - start > LONG_COVERAGE_SETUP
 
 
-def build(key, test, out_dir, jobs, coverage):
+def cores():
+    return len(os.sched_getaffinity(0))
+
+
+class JobServer:
+    """Tokens on a named pipe in the GNU make jobserver protocol, shared by every build and run."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.folder = tempfile.mkdtemp(prefix="dzh_jobs_")
+        self.path = os.path.join(self.folder, "fifo")
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+
+    def acquire(self):
+        while True:
+            try:
+                token = os.read(self.fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def make_flags(self):
+        return f"-j{self.jobs} --jobserver-auth=fifo:{self.path}"
+
+    def close(self):
+        os.close(self.fd)
+        shutil.rmtree(self.folder, ignore_errors=True)
+
+
+def build_env(jobserver):
+    env = dict(os.environ)
+    env.pop("MFLAGS", None)
+    env["MAKEFLAGS"] = jobserver.make_flags()
+    # ccache keys on paths relative to the base folder, so a mutant copy under build/mutants hits
+    # the objects of the clean tree; mutants.py points every copy at the one cache folder
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        env["CCACHE_BASEDIR"] = str(ROOT)
+        env["CCACHE_NOHASHDIR"] = "1"
+    return env
+
+
+def build(key, test, out_dir, jobserver, coverage):
     obj = out_dir / key
     obj.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []), "--Mdir", str(obj),
@@ -132,25 +183,44 @@ def build(key, test, out_dir, jobs, coverage):
     if test.build == "small":
         cmd.insert(1, "+define+DZH_BUILD_SMALL")
     log = obj / "build.log"
+    token = jobserver.acquire()
     start = time.time()
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-        if result.returncode == 0:
-            # Verilator inlines every testbench task into the initial block that calls it, and gcc
-            # takes over ten minutes to optimize such a function, so files holding one build at -O0,
-            # without the precompiled headers made at -O1. The coverage setup of the top-level
-            # testbench is one function of some 25,000 lines that runs once, so it goes the same way.
-            slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
-                    if longest_function(p) > LONG_FUNCTION or long_coverage_setup(p)]
-            rules = [f"{name}: CPPFLAGS += -O0\n{name}: VK_PCH_I_FAST =\n{name}: VK_PCH_I_SLOW =\n"
-                     for name in slow]
-            (obj / "long_functions.mk").write_text("".join(rules))
-            make = ["make", "-C", str(obj), "-f", f"V{test.top}.mk", "-f", "long_functions.mk", "-j", str(jobs)]
-            result = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode == 0:
+                # Verilator inlines every testbench task into the initial block that calls it, and gcc
+                # takes over ten minutes to optimize such a function, so files holding one build at -O0,
+                # without the precompiled headers made at -O1. The coverage setup of the top-level
+                # testbench is one function of some 25,000 lines that runs once, so it goes the same way.
+                slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
+                        if longest_function(p) > LONG_FUNCTION or long_coverage_setup(p)]
+                # The flags are private so that a precompiled header made for one of these files keeps
+                # the flags of the others. The headers and the long files are the first goals, to start
+                # the longest compiles early.
+                rules = [f"{name}: private CPPFLAGS += -O0\n{name}: private VK_PCH_I_FAST =\n"
+                         f"{name}: private VK_PCH_I_SLOW =\n" for name in slow]
+                (obj / "long_functions.mk").write_text("".join(rules))
+                headers = [f"V{test.top}__pch.h.{kind}.gch" for kind in ("fast", "slow")
+                           if (obj / f"V{test.top}__pch.h").exists()]
+                make = ["make", "-C", str(obj), "-f", f"V{test.top}.mk", "-f", "long_functions.mk",
+                        *headers, *slow, "default"]
+                result = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                        env=build_env(jobserver))
+    finally:
+        jobserver.release(token)
     return key, result.returncode == 0 and (obj / "sim").exists(), time.time() - start, log
 
 
-def run(test, out_dir, seed, timeout, coverage):
+def run(test, out_dir, seed, timeout, coverage, jobserver):
+    token = jobserver.acquire()
+    try:
+        return run_test(test, out_dir, seed, timeout, coverage)
+    finally:
+        jobserver.release(token)
+
+
+def run_test(test, out_dir, seed, timeout, coverage):
     obj = out_dir / test.key(coverage)
     run_dir = out_dir / "run" / test.name
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -183,9 +253,10 @@ def main():
     parser.add_argument("--out", default="build/tests")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and covergroup coverage and keep each test's data")
+    parser.add_argument("--build-only", action="store_true", help="build the testbenches of the selected tests")
     args = parser.parse_args()
 
     lists = [pathlib.Path(p) for p in args.list] if args.list else sorted((ROOT / "dv/lists").glob("*.tests"))
@@ -207,26 +278,34 @@ def main():
     started = time.time()
     builds = {}
     # the top-level testbenches take longest to build, so they start first
-    for test in sorted(tests, key=lambda t: t.top != "dzh_top_tb"):
+    for test in sorted(tests, key=lambda t: (t.top != "dzh_top_tb", t.build != "large")):
         builds.setdefault(test.key(args.coverage), test)
-    parallel = max(1, min(len(builds), args.jobs // 2))
-    per_build = max(1, args.jobs // parallel)
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        futures = [pool.submit(build, key, test, out_dir, per_build, args.coverage) for key, test in builds.items()]
-        for future in concurrent.futures.as_completed(futures):
-            key, ok, seconds, log = future.result()
-            built[key] = ok
-            print(f"build {key}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s){'' if ok else ' see ' + str(log)}",
-                  flush=True)
+    if args.build_only:
+        tests = []
 
-    results = []
-    runnable = [t for t in tests if built[t.key(args.coverage)]]
-    build_seconds = time.time() - started
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, t, out_dir, args.seed, args.timeout, args.coverage) for t in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            results.append(future.result())
+    # Builds, their makes and the runs draw on one set of tokens, one per job. The runs of a
+    # testbench are queued as soon as it is built, behind the builds still waiting.
+    jobserver = JobServer(args.jobs)
+    built = {}
+    runs = []
+    try:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            futures = [pool.submit(build, key, test, out_dir, jobserver, args.coverage)
+                       for key, test in builds.items()]
+            for future in concurrent.futures.as_completed(futures):
+                key, ok, seconds, log = future.result()
+                built[key] = ok
+                print(f"build {key}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s){'' if ok else ' see ' + str(log)}",
+                      flush=True)
+                if ok:
+                    runs += [pool.submit(run, t, out_dir, args.seed, args.timeout, args.coverage, jobserver)
+                             for t in tests if t.key(args.coverage) == key]
+            build_seconds = time.time() - started
+            results = [f.result() for f in runs]
+    finally:
+        jobserver.close()
+    if args.build_only:
+        return 0 if all(built.values()) else 1
     for test in tests:
         if not built[test.key(args.coverage)]:
             results.append((test, False, "build", 0.0, None, []))
@@ -261,7 +340,7 @@ def main():
             print(f"FAIL  {test.name} ({code}) see {log}")
     print(f"known issues failing: {known_failed}")
     run_seconds = sum(r[3] for r in results)
-    print(f"build {build_seconds:.0f} s wall, runs {run_seconds:.0f} s summed over tests")
+    print(f"builds done after {build_seconds:.0f} s wall, runs {run_seconds:.0f} s summed over tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

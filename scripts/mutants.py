@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into dv/mutants.tsv and run each against its test on a copy."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -173,6 +174,12 @@ def verdict(text, name):
     return "no result"
 
 
+def cache_env():
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    return env
+
+
 def run_one(row, out_dir, timeout):
     work = out_dir / f"m{row['id']}"
     if work.exists():
@@ -191,9 +198,9 @@ def run_one(row, out_dir, timeout):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "1",
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--only", row["test"], "--jobs", "1",
                              "--timeout", str(timeout), "--out", "build/tests"],
-                            cwd=work, capture_output=True, text=True)
+                            cwd=work, capture_output=True, text=True, env=cache_env())
     (work / "result.txt").write_text(result.stdout + result.stderr)
     return row, verdict(result.stdout, row["test"])
 
@@ -206,6 +213,19 @@ def run(args):
         rows = [r for r in rows if r["unit"] in args.units]
     out_dir = ROOT / "build" / "mutants"
     out_dir.mkdir(parents=True, exist_ok=True)
+
+    # The clean testbenches are built first, into the compiler cache, so that each copy compiles
+    # only the files its changed line altered. They are the coverage builds of make test, whose
+    # objects are in the cache already when make test ran before. A clean tree that fails to build
+    # is reported, and its mutants still run and fail on their own.
+    tests = sorted({r["test"] for r in rows})
+    if tests:
+        clean = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--build-only", "--only", *tests,
+                                "--jobs", str(args.jobs), "--out", "build/mutant_clean"],
+                               cwd=ROOT, capture_output=True, text=True, env=cache_env())
+        if clean.returncode != 0:
+            print(f"clean testbenches of the mutant tests: not all built\n{clean.stdout}{clean.stderr}", flush=True)
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, out_dir, args.timeout), rows):
@@ -231,7 +251,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", nargs="*")
     p_run.add_argument("--units", nargs="*")
-    p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     p_run.add_argument("--timeout", type=int, default=900)
     p_drop = sub.add_parser("drop")
     p_drop.add_argument("id")

@@ -10,7 +10,6 @@ import re
 import shutil
 import subprocess
 import sys
-import tempfile
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -133,10 +132,11 @@ def cores():
 class JobServer:
     """Tokens on a named pipe in the GNU make jobserver protocol, shared by every build and run."""
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, folder):
         self.jobs = jobs
-        self.folder = tempfile.mkdtemp(prefix="dzh_jobs_")
-        self.path = os.path.join(self.folder, "fifo")
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / f"jobserver.{os.getpid()}"
+        self.path.unlink(missing_ok=True)
         os.mkfifo(self.path)
         self.fd = os.open(self.path, os.O_RDWR)
         os.write(self.fd, b"+" * jobs)
@@ -158,7 +158,7 @@ class JobServer:
 
     def close(self):
         os.close(self.fd)
-        shutil.rmtree(self.folder, ignore_errors=True)
+        self.path.unlink(missing_ok=True)
 
 
 def build_env(jobserver):
@@ -285,7 +285,7 @@ def main():
 
     # Builds, their makes and the runs draw on one set of tokens, one per job. The runs of a
     # testbench are queued as soon as it is built, behind the builds still waiting.
-    jobserver = JobServer(args.jobs)
+    jobserver = JobServer(args.jobs, out_dir)
     built = {}
     runs = []
     try:

@@ -198,8 +198,8 @@ def run_one(row, out_dir, timeout):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--only", row["test"], "--jobs", "1",
-                             "--timeout", str(timeout), "--out", "build/tests"],
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--only", row["test"],
+                             "--jobs", "1", "--timeout", str(timeout), "--out", "build/tests"],
                             cwd=work, capture_output=True, text=True, env=cache_env())
     (work / "result.txt").write_text(result.stdout + result.stderr)
     return row, verdict(result.stdout, row["test"])
@@ -220,8 +220,8 @@ def run(args):
     # is reported, and its mutants still run and fail on their own.
     tests = sorted({r["test"] for r in rows})
     if tests:
-        clean = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--build-only", "--only", *tests,
-                                "--jobs", str(args.jobs), "--out", "build/mutant_clean"],
+        clean = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--build-only",
+                                "--only", *tests, "--jobs", str(args.jobs), "--out", "build/mutant_clean"],
                                cwd=ROOT, capture_output=True, text=True, env=cache_env())
         if clean.returncode != 0:
             print(f"clean testbenches of the mutant tests: not all built\n{clean.stdout}{clean.stderr}", flush=True)

@@ -165,8 +165,7 @@ def build_env(jobserver):
     env = dict(os.environ)
     env.pop("MFLAGS", None)
     env["MAKEFLAGS"] = jobserver.make_flags()
-    # ccache keys on paths relative to the base folder, so a mutant copy under build/mutants hits
-    # the objects of the clean tree; mutants.py points every copy at the one cache folder
+    # ccache hashes paths relative to the tree, so a mutant copy hits the objects of the clean build
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))

@@ -87,7 +87,8 @@ known issues say which part is missing.
   sequence and IPv4 ID allocation as soon as the previous frame can no longer be aborted (at
   25G, and after its end_commit at 10G),
   incremental checksums, ACK and window processing, host frames in session and raw mode (a session
-  host frame for another port is refused and counted), the trigger verdict state carried with
+  host frame that names another order port is refused with REJ_WRONG_PORT and holds its session
+  like every other refusal), the trigger verdict state carried with
   every order, the release of abortable orders from the predicted verdict time, unconfirmed
   reports, and an order log with a backlog per port.
 - TX MAC and PCS at 10G and 25G with padding, FCS, deficit idle count, 64B/66B encoding of up to
@@ -112,7 +113,10 @@ the synthesis or layout target named.
 | Latency with the key split over a 25G word holding a block tail and two more blocks | 21 to 23 cycles with a 25G and with a 10G order port | `large25_split_word` |
 | Immediate orders beside a waiting abortable order on one order port | 21 to 22 cycles at 10G (21 to 23 at -100 ppm), 21 at 25G at 0 and +-100 ppm, 40 orders each (targets 28 and 24) | `abort_mixed`, `abort_mixed_p100`, `abort_mixed_m100` |
 | Abortable release at the top level, trigger's last byte to the order's last FCS block on the wire | at least 18 cycles at 0 and +-100 ppm over every rate pairing, 21 on the small build, no pending-verdict abort | `abort_release`, `abort_release_p100`, `abort_release_m100`, `abort_release_small` |
-| RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.01 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_25g_ppm_p200_tight` |
+| RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.95 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_25g_ppm_p200_tight` |
+| RX side restarted mid-frame in the pcs_rx testbench, 8 cuts each by rx_rst and lock loss | every cut frame closed once with a bad verdict, every later frame good, once and in order, at 10G and 25G and +-100 ppm | `pcs_rx_restart_p100`, `pcs_rx_restart_m100`, `pcs_rx_25g_restart_p100`, `pcs_rx_25g_restart_m100` |
+| Feed line cut mid-frame by lock loss and by rx_rst at the top level, +-100 ppm | one lock loss and 15 to 28 errored blocks for the lock loss, none for rx_rst, the cut packet tainted, one gap, trading resumes after relock, every order and reject as the model predicts | `top_restart_cut_p100`, `top_restart_cut_m100`, `large25_restart_cut` |
+| Order port rx_rst during an exchange ACK | 5 orders in flight leave whole, the cut ACK is not applied, the window rejects after relock are those the model predicts | `large_order_ack_reset` |
 | RX PCS at 10G, small build, +200 ppm | 4.00 to 5.00 core cycles, 20 reads that merge two entries with bytes | `pcs_rx_small_merge` |
 | Feed, payload beat to field | 3 cycles, no spread, at 10G, 25G and random beat sizes | `feed_latency_10g`, `feed_latency_25g`, `feed_latency_any` |
 | Feed, 16-byte and back-to-back short messages | 16-byte messages at a fixed 3 cycles, 3 to 8 byte messages shown in order | `feed_walk_short`, `feed_walk_short_small` |
@@ -126,12 +130,16 @@ the synthesis or layout target named.
 | Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
-| Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason except REJ_NO_STATE reached | `large_random` |
+| Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason that the ports can produce for a decision reached (REJ_NO_STATE cannot be, see `doc/interface/risk.rst`) | `large_random` |
 | Book table access under a key every cycle at 25G | at most 25 cycles against the bound of 40 | `book_host_traffic` |
+| Book state writes under same-bank keys at more than one key per cycle | 654 and 632 writes (large, small), write buffer peak 4, longest table access 26 cycles (bound 40) | `book_host_pressure`, `book_host_pressure_small` |
 | Order log, two 25G order ports back to back | a beat every cycle, no order start waits | `host_ord_log_rate` |
 | Feed ports at 10G, 64-byte frames at minimum gap | 20,000 frames per port, none lost | `top_line_rate_64b_20k` |
 | Feed ports at 10G, 1,500-byte frames of 16-byte messages | 2,000 frames per port, none lost | `top_line_rate_1500b_2k` |
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
+| Feed unit at 25G with line B eight packets behind and losses on line A | 2,000 packets (3,907 frames), 62 waits with up to 10 packets held, 31 gaps, 179,179 messages shown once and in order, none dropped | `feed_lag_drain_25g` |
+| Reject flood at 25G on both venues | 19,701 rejects (REJ_TOKENS 13,131, REJ_SESSION_KILL 6,570), about one per cycle, 18 records kept behind a stalled stream, 2,749 read and 16,952 counted lost, every gap reported, probe orders at 21 cycles | `large_reject_flood` |
+| CSR and table requests in the unit testbenches | every request issued taken exactly once, counted by a monitor on each bus | every unit test of `make test` |
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
@@ -169,8 +177,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
-| Refusal of a host frame for another port | It is reported with reason REJ_NONE, because no reason code names it, and it does not make the session's refusals sticky. |
-| Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. |
+| Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
 | 25G spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add. The backlog term in dzh_pcs_rx has not been removed. |

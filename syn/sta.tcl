@@ -16,7 +16,8 @@ foreach name {core_rst rst rx_rst rx_rst*} {
 }
 
 report_checks -path_delay max -group_path_count 5 -format end > $::env(SYN_OUT)/timing.rpt
-report_checks -path_delay max -fields {fanout cap slew} >> $::env(SYN_OUT)/timing.rpt
+report_checks -path_delay max -group_path_count 10 -sort_by_slack -fields {fanout cap slew} \
+  >> $::env(SYN_OUT)/timing.rpt
 
 proc path_depth {path_end} {
   set cells {}
@@ -73,6 +74,14 @@ proc report_worst {label path_ends} {
 }
 
 report_worst worst [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1]
+
+# worst endpoints over every clock
+set endpoint_count 10
+set path_ends [find_timing_paths -path_delay max -sort_by_slack -group_path_count $endpoint_count \
+  -endpoint_path_count 1]
+for {set index 0} {$index < $endpoint_count && $index < [llength $path_ends]} {incr index} {
+  report_worst "endpoint:$index" [list [lindex $path_ends $index]]
+}
 foreach clock [all_clocks] {
   set name [get_full_name $clock]
   report_worst "clock:$name" \

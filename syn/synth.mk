@@ -4,6 +4,7 @@ PNR_UNIT    ?=
 PNR_TARGET  ?= finish
 NUM_CORES   ?= 4
 GATE_JOBS   ?= 2
+GATE_ABC    ?= speed
 
 .PHONY: synth pnr pnr-report gate $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -23,4 +24,4 @@ pnr-report:
 
 # gate-level simulation of the small build, outside CI
 gate:
-	TMPDIR=/tmp $(PYTHON) dv/gate/gate.py --jobs $(GATE_JOBS)
+	TMPDIR=/tmp $(PYTHON) dv/gate/gate.py --jobs $(GATE_JOBS) --abc $(GATE_ABC)

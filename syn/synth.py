@@ -47,7 +47,7 @@ class Job:
         return float(self.paths["worst"]["slack"])
 
 
-def library_env(build_dir, build):
+def library_env(build_dir, build, abc):
     lib_dir = pathlib.Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
     local = build_dir / "lib"
     local.mkdir(parents=True, exist_ok=True)
@@ -67,6 +67,7 @@ def library_env(build_dir, build):
         "SYN_MACRO_LIBS": " ".join(str(lib_dir / name) for name in MACRO_LIBS),
         "SYN_DFF_LIB": cell_libs[-1],
         "SYN_PERIOD_PS": str(PERIOD_PS),
+        "SYN_ABC": abc,
         "SYN_SDC": str(SYN / "constraints.sdc"),
         "SYN_FILE_LIST": str(ROOT / "rtl" / f"dzh_t2t_{build}.f"),
         "TMPDIR": "/tmp",
@@ -85,10 +86,13 @@ def up_to_date(out, outputs, env):
     return all(path.stat().st_mtime < built for path in sources)
 
 
-def synthesize(job, env, mode, units):
+def synthesize(job, env, mode, units, reuse=False):
     """Run Yosys unless the netlist is newer than every source; return an error or None."""
     outputs = ["netlist.v", "stat.json"] + (["units.txt"] if mode == "top" else [])
     job.out.mkdir(parents=True, exist_ok=True)
+    if reuse:
+        missing = [name for name in outputs if not (job.out / name).exists()]
+        return f"no {', '.join(missing)} to reuse" if missing else None
     if up_to_date(job.out, outputs, env):
         return None
     for name in outputs:
@@ -136,7 +140,7 @@ def time_design(job, env, netlists):
     clocks = [label for label in job.paths if label.startswith("clock:")]
     if not clocks or "worst" not in job.paths:
         return "no constrained path"
-    for label in ["worst"] + clocks:
+    for label in ["worst"] + clocks + endpoints(job):
         values = job.paths[label]
         if set(values) != {"slack", "start", "end", "depth"}:
             return f"incomplete {label} result"
@@ -148,8 +152,13 @@ def time_design(job, env, netlists):
     return None
 
 
-def run_instance(job, env):
-    job.error = synthesize(job, env, "unit", job.module)
+def endpoints(job):
+    return sorted((label for label in job.paths if label.startswith("endpoint:")),
+                  key=lambda label: int(label.split(":")[1]))
+
+
+def run_instance(job, env, reuse):
+    job.error = synthesize(job, env, "unit", job.module, reuse)
     if not job.error:
         try:
             job.cells, job.area = read_stat(job)
@@ -168,7 +177,7 @@ def row(label, job):
             f"`{worst['start']}` | `{worst['end']}` |")
 
 
-def write_report(path, build, units, instances, top):
+def write_report(path, build, units, instances, top, linked=None):
     lines = [
         f"# Synthesis and timing, {build} build",
         "",
@@ -196,7 +205,11 @@ def write_report(path, build, units, instances, top):
         failing += [job for job in jobs if job.slack() < 0]
 
     if top:
-        lines += ["", "## Whole design", "",
+        heading = "Whole design"
+        if linked is not None:
+            heading = (f"Top level with {', '.join(linked)} linked and the other instances "
+                       "as black boxes")
+        lines += ["", f"## {heading}", "",
                   "| Design | Cells | Area (um^2) | Worst slack (ps) | Levels | Start | End |",
                   "|---|---:|---:|---:|---:|---|---|"]
         if top.error:
@@ -211,6 +224,12 @@ def write_report(path, build, units, instances, top):
                 if label.startswith("clock:"):
                     lines.append(f"| {label[6:]} | {float(values['slack']):.1f} | "
                                  f"{values['depth']} | `{values['start']}` | `{values['end']}` |")
+            lines += ["", "| Endpoint | Slack (ps) | Levels | Start | End |",
+                      "|---:|---:|---:|---|---|"]
+            for label in endpoints(top):
+                values = top.paths[label]
+                lines.append(f"| {int(label.split(':')[1]) + 1} | {float(values['slack']):.1f} | "
+                             f"{values['depth']} | `{values['start']}` | `{values['end']}` |")
 
     lines += ["", "## Failing paths", ""]
     for job in failing:
@@ -230,17 +249,29 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--build", choices=["large", "small"], default="large")
     parser.add_argument("--build-dir", help="defaults to build/syn, or build/syn-small for the small build")
+    parser.add_argument("--instance", action="append",
+                        help="synthesize and time this instance alone, by its netlist name "
+                             "(repeatable, in the order given)")
+    parser.add_argument("--abc", choices=["speed", "fast"], default="speed",
+                        help="ABC mapping script; fast is for the gate-level netlist only")
+    parser.add_argument("--reuse", action="store_true",
+                        help="time the netlists as they are, without checking that they are current")
+    parser.add_argument("--link", action="store_true",
+                        help="with --unit, also time the top with these instances linked under it "
+                             "and every other instance left as a black box")
     args = parser.parse_args()
 
     default_dir = "build/syn" if args.build == "large" else f"build/syn-{args.build}"
+    if args.abc == "fast":
+        default_dir += "-fast"
     build_dir = ROOT / (args.build_dir or default_dir)
-    env = dict(os.environ, **library_env(build_dir, args.build))
+    env = dict(os.environ, **library_env(build_dir, args.build, args.abc))
     units = args.unit or UNITS
 
     # elaborate the whole design and list the unit instances
     top = Job("dzh_t2t", None, None, build_dir / "dzh_t2t")
     patterns = " ".join(f"dzh_{unit}$dzh_t2t.*" for unit in UNITS)
-    top.error = synthesize(top, env, "top", patterns)
+    top.error = synthesize(top, env, "top", patterns, args.reuse)
     if top.error:
         print(f"dzh_t2t: {top.error}")
         write_report(build_dir / "report.md", args.build, units, [], top)
@@ -251,19 +282,33 @@ def main():
         module, name = line.split()
         unit = module.split("$")[0].removeprefix("dzh_")
         instances.append(Job(name, unit, module, build_dir / name))
-    if args.unit:
+    if args.instance:
+        named = {job.name: job for job in instances}
+        missing = [name for name in args.instance if name not in named]
+        if missing:
+            print(f"no instance named {', '.join(missing)}")
+            return 2
+        instances = [named[name] for name in args.instance]
+        units = list(dict.fromkeys(job.unit for job in instances))
+    elif args.unit:
         # the last instance of a unit stands for all of them
         instances = [[job for job in instances if job.unit == unit][-1] for unit in units]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda job: run_instance(job, env), instances))
+        list(pool.map(lambda job: run_instance(job, env, args.reuse), instances))
 
-    if args.unit:
+    linked = None
+    if args.instance and not args.link:
+        top = None
+        report = build_dir / f"report_{'_'.join(args.instance)}.md"
+    elif args.unit and not args.link:
         top = None
         report = build_dir / f"report_{'_'.join(units)}.md"
     else:
         report = build_dir / "report.md"
-        names = [job.name for job in instances]
+        names = [line.split()[1] for line in
+                 (top.out / "units.txt").read_text().splitlines()]
+        netlists = [top.out / "netlist.v"] + [job.out / "netlist.v" for job in instances]
         if any(job.error for job in instances):
             top.error = "not timed, a unit failed"
         else:
@@ -273,12 +318,18 @@ def main():
                 top.area = area + sum(job.area for job in instances)
             except (OSError, ValueError, KeyError) as error:
                 top.error = f"no cell statistics ({error})"
+        if args.unit or args.instance:
+            # the timing of a partial link goes to its own folder
+            linked = [job.name for job in instances]
+            label = "_".join(args.instance or units)
+            report = build_dir / f"report_link_{label}.md"
+            top.out = build_dir / f"link_{label}"
+            top.out.mkdir(parents=True, exist_ok=True)
         if not top.error:
-            netlists = [top.out / "netlist.v"] + [job.out / "netlist.v" for job in instances]
             top.error = time_design(top, env, netlists)
         print(f"dzh_t2t: {top.error or f'{top.slack():.1f} ps'}", flush=True)
 
-    failing = write_report(report, args.build, units, instances, top)
+    failing = write_report(report, args.build, units, instances, top, linked)
     print(f"wrote {report.relative_to(ROOT)}")
     if (top and top.error) or any(job.error for job in instances):
         return 2

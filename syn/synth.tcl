@@ -53,8 +53,15 @@ set constr [open $out_dir/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
-  -constr $out_dir/abc.constr -D $::env(SYN_PERIOD_PS)
+# the fast mapping serves the gate-level run only, because the speed script takes hours on the
+# large flat units of the small build
+if {$::env(SYN_ABC) eq "fast"} {
+  set abc_script [file dirname [info script]]/abc_fast.script
+} else {
+  set abc_script $::env(FLOW_HOME)/scripts/abc_speed.script
+}
+abc -script $abc_script {*}$lib_args {*}$dont_use_args -constr $out_dir/abc.constr \
+  -D $::env(SYN_PERIOD_PS)
 
 splitnets
 opt_clean -purge

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Simulate the synthesized netlist of the small build: main_path in Verilator, reset from X in Icarus."""
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
@@ -11,6 +12,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 GATE = ROOT / "dv" / "gate"
 SYN_DIR = ROOT / "build" / "syn-small"
+FAST_DIR = ROOT / "build" / "syn-small-fast"
 OUT = ROOT / "build" / "gate"
 NETLIST = OUT / "dzh_t2t_small.v"
 CELL_LIBS = ["AO", "OA", "SIMPLE", "INVBUF"]
@@ -24,17 +26,31 @@ def cell_models():
     return combinational, stdcell / SEQ_LIB
 
 
-def synthesize(jobs):
+def synthesize(jobs, abc):
     status = subprocess.run([sys.executable, str(ROOT / "syn" / "synth.py"), "--build", "small",
-                             "--jobs", str(jobs)], cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
+                             "--abc", abc, "--jobs", str(jobs)],
+                            cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
     # a path that misses the clock does not stop a functional run
     if status.returncode not in (0, 1):
         raise SystemExit("synthesis of the small build did not complete")
 
 
 def assemble():
-    units = (SYN_DIR / "dzh_t2t" / "units.txt").read_text().split()[1::2]
-    parts = [SYN_DIR / "dzh_t2t" / "netlist.v"] + [SYN_DIR / name / "netlist.v" for name in units]
+    top = SYN_DIR if (SYN_DIR / "dzh_t2t" / "netlist.v").exists() else FAST_DIR
+    units = (top / "dzh_t2t" / "units.txt").read_text().split()[1::2]
+    parts = [top / "dzh_t2t" / "netlist.v"]
+    fast = []
+    # an instance without a netlist of the speed script takes its fast mapping
+    for name in units:
+        part = SYN_DIR / name / "netlist.v"
+        if not part.exists():
+            part = FAST_DIR / name / "netlist.v"
+            fast.append(name)
+        if not part.exists():
+            raise SystemExit(f"no netlist of {name}")
+        parts.append(part)
+    if fast:
+        print(f"fast ABC mapping: {', '.join(fast)}", flush=True)
     OUT.mkdir(parents=True, exist_ok=True)
     text = "".join(part.read_text() for part in parts)
     NETLIST.write_text(text)
@@ -87,19 +103,24 @@ def main():
     parser.add_argument("--timeout", type=int, default=7200, help="seconds per simulation")
     parser.add_argument("--only", choices=["verilator", "icarus"], help="run one simulator")
     parser.add_argument("--no-synth", action="store_true", help="use the netlists as they are")
+    parser.add_argument("--abc", choices=["speed", "fast"], default="speed",
+                        help="ABC script of the synthesis step")
     args = parser.parse_args()
 
     if not args.no_synth:
-        synthesize(args.jobs)
+        synthesize(args.jobs, args.abc)
     cells, units_found = assemble()
     if units_found == 0:
         raise SystemExit("the netlist holds no unit instance")
 
-    results = {}
-    if args.only in (None, "icarus"):
-        results["icarus"] = run_icarus(args.timeout)
-    if args.only in (None, "verilator"):
-        results["verilator"] = run_verilator(args.jobs, args.timeout)
+    # the two simulators run side by side, Icarus as one more job beside the Verilator build
+    runs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        if args.only in (None, "icarus"):
+            runs["icarus"] = pool.submit(run_icarus, args.timeout)
+        if args.only in (None, "verilator"):
+            runs["verilator"] = pool.submit(run_verilator, args.jobs, args.timeout)
+    results = {name: run.result() for name, run in runs.items()}
     for name, passed in results.items():
         print(f"{name}: {'passed' if passed else 'FAILED'}")
     return 0 if all(results.values()) else 1

@@ -39,6 +39,14 @@ did not complete or a report section is missing or cannot be parsed. A netlist t
 every RTL file and the synthesis script is timed again without being synthesized again.
 ``syn/synth.py --build small`` synthesizes the small build into ``build/syn-small``.
 
+``syn/synth.py`` also takes ``--instance <name>`` to synthesize and time named instances alone
+(for example ``--instance dzh_t2t_u_ord``), and ``--link`` with ``--unit`` or ``--instance`` to
+time the top level with only those instance netlists linked under it. The other instances are
+then black boxes, so only paths between the linked instances and the top-level ports are timed.
+The report of a partial link is ``build/syn/report_link_<names>.md``. Every timing report lists
+the ten worst endpoints over all clocks, and ``timing.rpt`` in the run's folder holds the full
+paths.
+
 Flow
 ----
 
@@ -354,7 +362,12 @@ Gate-level simulation
 
 ``make gate`` synthesizes the small build with ``syn/synth.py --build small``, joins the top-level
 netlist and the netlists of its unit instances into ``build/gate/dzh_t2t_small.v`` and simulates
-it twice. The netlist has no delays.
+it with Icarus and Verilator side by side. The netlist has no delays. ``make gate GATE_ABC=fast``
+maps with ``syn/abc_fast.script`` instead (one ``&nf`` mapping pass, without the rounds of
+restructuring, buffering and sizing of the speed script) into ``build/syn-small-fast``. An instance
+without a netlist of the speed script in ``build/syn-small`` is taken from there, and the script
+names every such instance. The fast netlists serve simulation only, because their timing is far
+from that of the speed script (``g_venue_0_u_feed`` reports -48,855.2 ps).
 
 .. list-table::
    :header-rows: 1
@@ -383,9 +396,4 @@ flop that synthesis uses, has a plain model in ``dv/gate/dzh_asap7_seq.v``. The 
 take the models in ``dv/gate/fakeram7_models.v``, because the platform's models are black boxes or
 drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the read data to hold.
 
-Neither simulation has run on the whole small build. Its synthesis
-(``syn/synth.py --build small --jobs 2``, the first step of ``make gate``) had finished
-``u_ts_unit`` (5,642 cells), ``u_host`` (91,776), ``g_venue_0_u_trig`` (57,613) and ``u_ord``
-(187,480) after 80 minutes on the shared machine, so the netlist was never joined. The
-cell models were checked on their own: the ``u_ts_unit`` netlist compiles with them in Icarus and
-passes Verilator lint, and the Icarus flop model starts at X and follows ``D`` at each clock.
+GATE_RESULTS_PLACEHOLDER

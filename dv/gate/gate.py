@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Simulate the synthesized netlist of the small build: main_path in Verilator, reset from X in Icarus."""
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import re
@@ -113,14 +112,12 @@ def main():
     if units_found == 0:
         raise SystemExit("the netlist holds no unit instance")
 
-    # the two simulators run side by side, Icarus as one more job beside the Verilator build
-    runs = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-        if args.only in (None, "icarus"):
-            runs["icarus"] = pool.submit(run_icarus, args.timeout)
-        if args.only in (None, "verilator"):
-            runs["verilator"] = pool.submit(run_verilator, args.jobs, args.timeout)
-    results = {name: run.result() for name, run in runs.items()}
+    # one simulator at a time, because each front end takes about 10 GB on this netlist
+    results = {}
+    if args.only in (None, "icarus"):
+        results["icarus"] = run_icarus(args.timeout)
+    if args.only in (None, "verilator"):
+        results["verilator"] = run_verilator(args.jobs, args.timeout)
     for name, passed in results.items():
         print(f"{name}: {'passed' if passed else 'FAILED'}")
     return 0 if all(results.values()) else 1

@@ -221,6 +221,66 @@ to 1,928 gates and dzh_ord to 297,946. Every remaining array of the two units is
 4,096-bit macro threshold or is read in the cycle it is addressed, so none moved into a RAM
 wrapper. The twelve host buffers would shrink only if merged into macros.
 
+Whole design
+~~~~~~~~~~~~
+
+``make synth`` has not been run on the whole large build, so the large build's paths that cross
+units have not been timed. Its instances are synthesized one by one before the top is timed, and
+on the shared machine the single large instance synthesized in this session
+(``g_venue_0_u_trig``, 65,143 cells, 1,495.3 ps) took 17.4 minutes, while dzh_risk and dzh_ord
+are five and seven times its size.
+
+The crossing of dzh_trig, dzh_risk and dzh_ord was timed on the small build instead, by
+``syn/synth.py --build small --reuse --link`` with the instances ``g_venue_0_u_trig``,
+``u_risk_unit``, ``u_ord``, ``u_host`` and ``u_ts_unit`` linked under the top level and the
+other instances left as black boxes. This times the loop from ``risk.order`` through dzh_ord back
+to ``risk.tx_start`` and into dzh_risk whole. Alone, the five instances meet the clock by
+1,364.8, 550.1, 952.8, 2,053.4 and 1,957.4 ps.
+
+The linked run had not finished its first timing report after 20 minutes of OpenSTA at 3.4 GB,
+when it was stopped, so no path of the crossing has been reported yet and the loop remains
+timed only as two halves against assumed port delays.
+
+Host TX buffers
+~~~~~~~~~~~~~~~
+
+Every port of dzh_ord holds two host TX buffers of 256 bytes, kept as even and odd 64-bit words
+in two ``dzh_ram_1r1w`` banks of 32 words, so the large build has twelve 2,048-bit flop arrays
+(24,576 flops) and the small build six (12,288 flops). The RTL keeps these flops.
+
+.. list-table:: Host TX buffer storage
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Storage
+     - Flops
+     - Area (um\ :sup:`2`)
+     - Source
+   * - Flops, small build
+     - 12,288
+     - 4,479
+     - Flops driving ``u_host_buf.mem`` in the ``u_ord`` netlist of ``syn/synth.py --build
+       small`` (199,223 cells, 27,511.8 um\ :sup:`2`, 952.8 ps), at the Liberty area of
+       ``DFFHQx4_ASAP7_75t_R`` (0.3645 um\ :sup:`2`). The read multiplexers are not counted.
+   * - Flops, large build
+     - 24,576
+     - 8,958
+     - The same count and cell area for six ports.
+   * - One ``dzh_ram_sp`` for every buffer
+     - not built
+     - 1,517 or 2,752
+     - Liberty area of the macro that the wrapper would choose, ``fakeram7_64x256`` for the
+       48 rows of 256 bits of the small build and ``fakeram7_256x256`` for the 96 rows of the
+       large build. No synthesis or test was run.
+
+The single RAM was not built because one access per cycle cannot feed the ports. A port takes
+a 16-byte beat in 20 of every 33 cycles at 25G and 8 of 33 at 10G. With 256-bit rows of two
+beats, six ports at 25G need 1.82 reads per cycle and six at 10G need 0.73, and every four host
+words add one write, while a host frame that runs out of beats on the line is a gap inside the
+frame. Rows of four beats, two macros side by side, still need 0.91 reads per cycle at 25G before
+the writes. Rows of six beats would fit, but a port must then stage two rows, 9,216 flops over the
+six ports of the large build.
+
 Layout
 ------
 
@@ -362,7 +422,7 @@ Gate-level simulation
 
 ``make gate`` synthesizes the small build with ``syn/synth.py --build small``, joins the top-level
 netlist and the netlists of its unit instances into ``build/gate/dzh_t2t_small.v`` and simulates
-it with Icarus and Verilator side by side. The netlist has no delays. ``make gate GATE_ABC=fast``
+it with Icarus and then Verilator. The netlist has no delays. ``make gate GATE_ABC=fast``
 maps with ``syn/abc_fast.script`` instead (one ``&nf`` mapping pass, without the rounds of
 restructuring, buffering and sizing of the speed script) into ``build/syn-small-fast``. An instance
 without a netlist of the speed script in ``build/syn-small`` is taken from there, and the script
@@ -396,4 +456,77 @@ flop that synthesis uses, has a plain model in ``dv/gate/dzh_asap7_seq.v``. The 
 take the models in ``dv/gate/fakeram7_models.v``, because the platform's models are black boxes or
 drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the read data to hold.
 
-GATE_RESULTS_PLACEHOLDER
+Results
+^^^^^^^
+
+The netlist was joined from the netlists of ``syn/synth.py --build small`` for ``u_host``
+(91,776 cells), ``u_ts_unit`` (5,642), ``u_ord`` (199,223), ``u_risk_unit`` (159,158),
+``g_venue_0_u_trig`` (64,862), ``g_port_0_u_pcs_rx`` (8,900) and ``g_port_0_u_mac_rx``
+(10,373), and from the fast mapping (``syn/synth.py --build small --abc fast``) for the feed,
+book, the three parsers, the three TX PCS and the RX PCS and MAC of ports 1 and 2. It holds
+998,234 cells and macros in 19 unit instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Run
+     - Result
+     - Time and memory
+   * - Icarus, ``dv/gate/gate.py --no-synth``
+     - Fails. 3,999 unknown outputs in 2,000 cycles: ``s_axil_bresp`` in every cycle and
+       ``tx_word`` from the second cycle on. Every other checked output is known.
+     - Compile 189 s, run 1,099 s, peak 9.75 GB (the compile)
+   * - Verilator, ``dv/gate/gate.py --no-synth --only verilator``
+     - Not run. The build was stopped during Verilation after 11 minutes at 9.3 GB, so the
+       test never started.
+     - Stopped to keep within the memory of the shared machine
+
+Both unknown outputs come from registers that the RTL never resets, so the netlist and the
+cell models behave as the RTL does. ``s_axil_bresp`` in dzh_host_axil is written only when a
+write is answered, so it is X until the first write. The 58-bit scrambler state in
+dzh_pcs_tx_gbx is loaded only from its own output, so an X start never clears in simulation,
+although any start state works on the line. Each needs a reset in its unit before the Icarus
+run can pass.
+
+Synthesis run time
+^^^^^^^^^^^^^^^^^^
+
+ABC takes 70 to 80 % of the CPU time of every large instance, and the speed script's five rounds
+of mapping with buffering and sizing grow faster than the gate count. On the shared machine
+(load average 16 to 22 on 8 cores) each ABC process got about a quarter of a core, so the wall
+time was three to four times the CPU time.
+
+.. list-table:: Speed script, small build
+   :header-rows: 1
+   :widths: 30 18 18 16 18
+
+   * - Instance
+     - Gates into ABC
+     - ABC CPU time (s)
+     - Run (s)
+     - Peak memory (MB)
+   * - ``u_risk_unit``
+     - 120,408
+     - 1,076
+     - 4,401
+     - 648
+   * - ``u_ord``
+     - 121,233
+     - 558
+     - 2,470
+     - 709
+   * - ``g_venue_0_u_trig``
+     - 78,485
+     - 267
+     - 1,237
+     - 326
+   * - ``u_host``
+     - 58,408
+     - 201
+     - 642
+     - 355
+
+The speed-script run of ``g_port_0_u_parser`` (26,312 gates into ABC) was stopped after 18
+minutes of wall time in ABC. The fast mapping of the remaining twelve instances took 78 to 498 s each
+(``g_venue_0_u_feed``, 104,648 gates into ABC, was the longest).

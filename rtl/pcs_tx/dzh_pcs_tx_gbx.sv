@@ -152,8 +152,11 @@ module dzh_pcs_tx_gbx
   assign scrambled_a = scramble(block_a[65:2], scrambler);
   assign scrambled_b = scramble(block_b[65:2], scrambled_a[63:6]);
 
+  // Any seed works on the line, and the reset keeps tx_word known in gate-level simulation.
   always_ff @(posedge clk) begin
-    if (load_two) begin
+    if (rst) begin
+      scrambler <= '1;
+    end else if (load_two) begin
       scrambler <= scrambled_b[63:6];
     end else if (load_one) begin
       scrambler <= scrambled_a[63:6];

@@ -109,7 +109,12 @@ module dzh_host_axil
     if (w_fire) begin
       w_data <= s_axil_wdata;
     end
-    if (issue_write) begin
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s_axil_bresp <= RESP_OKAY;
+    end else if (issue_write) begin
       s_axil_bresp <= write_refused(aw_addr) ? RESP_SLVERR : RESP_OKAY;
     end
   end

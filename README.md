@@ -170,8 +170,8 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | Worst slack 280.2 ps before placement (`make synth-risk`, 338,210 cells, 41 levels from a copied decision field on `dec.copy` to `u_check.item_s1`), 19.8 ps short of the 300 ps margin. Before the decision fields were registered in four copies in dzh_trig it was 33.5 ps. This is the best figure of any RTL so far, and three attempts have not reached the margin. |
-| dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. The alternative of keeping the twelve host TX buffers in one RAM wrapper has not been measured. |
-| Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. |
+| dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. One RAM wrapper for the twelve host TX buffers would take a 2,752 um2 macro in place of about 8,958 um2 of flops in the large build, but one single-port access per cycle cannot feed six ports at line rate, so the flops stay (`doc/synthesis.rst`, Host TX buffers; Liberty areas, not synthesized). |
+| Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. A link of the small build's trig, risk, ord, host and ts netlists (`syn/synth.py --build small --reuse --link`) had not written its first report after 20 minutes of OpenSTA and was stopped. |
 | Formal proofs not closed | `book_wb_prove`, `rx_fifo_prove` and `host_slow_prove` are undecided, `risk_wb_prove` at the full write buffer depth times out, and the bounded `rx_fifo_bmc` fails at step 25 on a harness invariant whose cause has not been found (`dv/lists/formal.known`). The risk write buffer is proven at half depth (`risk_wb_small`) and bounded to 16 cycles at full depth, and no proof bounds the time a frame takes through the RX FIFO. |
 | Cover points not hit | REJ_NO_STATE, a packet dropped on arrival for a full line at the top level (shown by the feed unit tests only), and an order port rx_rst while frames are on its RX path (`dv/coverage/bins.known`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |

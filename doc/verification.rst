@@ -120,9 +120,28 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: the gate-level run, the layout of every unit but dzh_ts and dzh_mac_rx, the cover points listed
-in ``dv/coverage/bins.known`` and the proofs listed in ``dv/lists/formal.known``. The runs of
-``make test-long`` were made on an earlier tree and have not been repeated on this one.
+Not yet covered: the Verilator gate-level run, the layout of every unit but dzh_ts and dzh_mac_rx,
+and the cover points listed in ``dv/coverage/bins.known``. The runs of ``make test-long`` that the
+README gives with an earlier tree were not repeated on this one.
+
+Bus request counts
+~~~~~~~~~~~~~~~~~~
+
+Every unit testbench counts the requests its unit takes on the CSR bus and the table bus against
+those its tasks issued. A ``dzh_req_monitor`` on each bus is told of every request as a task drives
+it. The requests issued before a rising edge of clk are due at that edge, and the unit takes one
+exactly when req.valid is high and rst is low. A lost request, two requests in one cycle, a request
+held for a second cycle and a request issued during reset are reported with $error at that edge,
+which stops the test, and the totals are compared again before the verdict. dzh_host drives both
+buses itself, so the host testbench counts the requests its stand-in targets take against the
+accesses its tasks completed: every read, every write answered OKAY and every TBL_CMD write that was
+not dropped. An access cut short by a reset or a disabled thread may or may not have reached the
+bus, so it widens the allowed range by one. The pcs_rx testbench drives its requests on the falling
+edge and compares every request at the unit's CSR port with the one issued.
+
+The order unit testbench and the shared CSR tasks drive the buses through a clocking block, because
+Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, and a plain
+nonblocking drive lost the second of two writes issued from one line in consecutive cycles.
 
 .. include:: verification_top.rst
 
@@ -577,8 +596,11 @@ A planted test bug (mutant) is a deliberate one-line fault in a copy of the RTL.
 kept in ``dv/mutants.tsv``, one row each, with the unit, file, line, kind (control or data), the
 old and new text, the test expected to catch the fault and, for a fault that survives, the reason
 it stands. ``make mutants`` copies ``rtl``, ``dv`` and ``scripts`` to ``build/mutants/m<id>``,
-replaces the line there and runs the named test with ``scripts/run_tests.py``. The product RTL is
-never changed.
+replaces the line there and runs the named test with ``scripts/run_tests.py --coverage``. The
+product RTL is never changed. Before the first row, ``make mutants`` builds the coverage build of
+every testbench that the rows name in ``build/mutant_clean``, through the compiler cache in
+``build/ccache``, which ``make test`` has usually filled already. Each copy then compiles only the
+C++ files that its changed line altered and takes every other object from the cache.
 
 A mutant is killed only when its test fails at run time, by a check, an assertion or the cycle
 watchdog. A build failure is reported as ``does not build`` and a wall-clock time-out as

@@ -150,17 +150,21 @@ the synthesis or layout target named.
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
 
-The longer runs of `make test-long` below were made on an earlier tree, before the changes to
-dzh_risk, dzh_trig, dzh_ord, the feed line and the RX FIFO reader of this release, and have not
-been repeated since.
+The longer runs of `make test-long` below were made on this release's RTL, before the reset of the
+TX scrambler state and of the AXI4-Lite write response, which change no timing. Four of them fail
+one RX timestamp check each (a known issue below) while every latency, order and line-rate check
+passes.
 
 | Measure (`make test-long`) | Result | Source |
 |---|---|---|
 | Latency, 25G feed and order ports, 10,000 random triggers at +-100 ppm | min 21, max 22, spread 1 cycle (targets 24 and 3) | `large25_latency_f25o25` |
 | Latency, 25G feed and 10G order port, 10,000 random triggers at +100 and at -100 ppm | min 21, max 23, spread 2 cycles (targets 28 and 3) | `large25_latency_f25o10`, `large25_latency_f25o10_slow` |
 | Latency, 10G feed and 25G order port, 10,000 random triggers | min 20, max 21, spread 1 cycle (targets 24 and 3) | `large25_latency_f10o25` |
+| Latency, 10G feed and order ports, 10,000 random triggers at +-100 ppm, large build | min 20, max 23, spread 3 cycles, at the limit (targets 28 and 3) | `large_latency_10g` |
 | Latency, 25G feed and 10G order port, frames five characters apart, 1,000 pairs | min 21, max 24, spread 3 cycles, at the limit | `large25_backlog_f25o10_1000` |
-| All four feed ports at 25G line rate, +-100 ppm | 20,000 frames of 64 bytes and 20,000 of 1,498 bytes per port, none lost | `large25_line_rate_64b_20k`, `large25_line_rate_1500b_20k` |
+| Feed ports at 10G, 1,500-byte frames of 16-byte messages, +-100 ppm | 20,000 frames per port, none lost | `top_line_rate_1500b_20k` |
+| All four feed ports at 25G line rate, +-100 ppm | 20,000 frames of 64 bytes per port, none lost; the 1,498-byte run LINE1500 | `large25_line_rate_64b_20k`, `large25_line_rate_1500b_20k` |
+| Feed unit at 25G with line B lagging, 20,000 packets | 39,063 frames, 1,791,608 messages, 625 waits with up to 10 packets held, 312 gaps, none dropped | `feed_lag_drain_25g_20k` |
 
 ## Known issues
 
@@ -172,13 +176,14 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | dzh_risk timing margin | Worst slack 280.2 ps before placement (`make synth-risk`, 338,210 cells, 41 levels from a copied decision field on `dec.copy` to `u_check.item_s1`), 19.8 ps short of the 300 ps margin. Before the decision fields were registered in four copies in dzh_trig it was 33.5 ps. This is the best figure of any RTL so far, and three attempts have not reached the margin. |
 | dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. One RAM wrapper for the twelve host TX buffers would take a 2,752 um2 macro in place of about 8,958 um2 of flops in the large build, but one single-port access per cycle cannot feed six ports at line rate, so the flops stay (`doc/synthesis.rst`, Host TX buffers; Liberty areas, not synthesized). |
 | Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. A link of the small build's trig, risk, ord, host and ts netlists (`syn/synth.py --build small --reuse --link`) had not written its first report after 20 minutes of OpenSTA and was stopped. |
-| Formal proofs not closed | `book_wb_prove`, `rx_fifo_prove` and `host_slow_prove` are undecided, `risk_wb_prove` at the full write buffer depth times out, and the bounded `rx_fifo_bmc` fails at step 25 on a harness invariant whose cause has not been found (`dv/lists/formal.known`). The risk write buffer is proven at half depth (`risk_wb_small`) and bounded to 16 cycles at full depth, and no proof bounds the time a frame takes through the RX FIFO. |
-| Cover points not hit | REJ_NO_STATE, a packet dropped on arrival for a full line at the top level (shown by the feed unit tests only), and an order port rx_rst while frames are on its RX path (`dv/coverage/bins.known`). |
+| Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
-| 1,500-byte line rate at 10G | `make test` runs 2,000 frames per port at 10G, and the 20,000-frame run `top_line_rate_1500b_20k` of `make test-long` has not been run. |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
-| 25G spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add. The backlog term in dzh_pcs_rx has not been removed. |
-| Not run | The gate-level run (`make gate`), whose synthesis of the small build did not finish, the layout of every unit but dzh_ts and dzh_mac_rx, and `make test-long` on the current RTL. |
+| RX timestamps in long runs | `large25_latency_f10o25`, `large25_latency_f25o10`, `large25_backlog_f25o10_1000` and `large_latency_10g` of `make test-long` each see one or two RX timestamps, out of thousands, one core cycle later than the model predicts with the RX clocks offset by ppm. Whether the model's crossing cycle or the timestamp capture is wrong has not been diagnosed (`dv/lists/top_25g.known`, `dv/lists/top_large.known`). |
+| Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add, and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
+| Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
+| Testbench drives | Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, so two drives of one signal from different lines in one time step can land in the wrong order. The CSR and table drives of the unit testbenches use clocking blocks or blocking assignments at the falling edge, and the data drives of the unit testbenches and the top-level BFMs other than the AXI4-Lite BFM have not been checked for it. |
+| Not run | GATE_NOT_RUN, the layout of every unit but dzh_ts and dzh_mac_rx, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

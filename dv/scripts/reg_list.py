@@ -31,7 +31,8 @@ def main():
     counts = BUILDS[args.build]
     lines = []
     for path in sorted((ROOT / "regs").glob("*.yaml")):
-        for block in yaml.safe_load(path.read_text())["blocks"]:
+        # a file of enumerations only, such as the reject codes, has no blocks
+        for block in yaml.safe_load(path.read_text()).get("blocks", []):
             base, stride = SCOPES[block["scope"]]
             for instance in range(counts.get(block["scope"], 1)):
                 block_base = base + instance * stride + block["base"]

@@ -459,12 +459,22 @@ drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the r
 Results
 ^^^^^^^
 
-The netlist was joined from the netlists of ``syn/synth.py --build small`` for ``u_host``
-(91,776 cells), ``u_ts_unit`` (5,642), ``u_ord`` (199,223), ``u_risk_unit`` (159,158),
-``g_venue_0_u_trig`` (64,862), ``g_port_0_u_pcs_rx`` (8,900) and ``g_port_0_u_mac_rx``
-(10,373), and from the fast mapping (``syn/synth.py --build small --abc fast``) for the feed,
-book, the three parsers, the three TX PCS and the RX PCS and MAC of ports 1 and 2. It holds
-998,234 cells and macros in 19 unit instances.
+The first run joined the netlists of ``syn/synth.py --build small`` for ``u_host`` (91,776 cells),
+``u_ts_unit`` (5,642), ``u_ord`` (199,223), ``u_risk_unit`` (159,158), ``g_venue_0_u_trig``
+(64,862), ``g_port_0_u_pcs_rx`` (8,900) and ``g_port_0_u_mac_rx`` (10,373), and of the fast mapping
+(``syn/synth.py --build small --abc fast``) for the feed, book, the three parsers, the three TX PCS
+and the RX PCS and MAC of ports 1 and 2, 998,234 cells and macros in 19 unit instances. That run
+showed two registers that the RTL did not reset: ``s_axil_bresp`` in dzh_host_axil, written only
+when a write is answered, and the 58-bit scrambler state in dzh_pcs_tx_gbx, loaded only from its
+own output, so an X start never cleared in simulation although any start state works on the line.
+Both are now reset.
+
+The second run used the RTL with those resets and with this release's changes to dzh_risk, dzh_ord,
+dzh_book and dzh_pcs_rx. ``u_host`` was synthesized again with the speed script (2,006.5 ps), and
+``u_risk_unit``, ``u_ord``, ``g_venue_0_u_book_unit``, the three RX PCS and the three TX PCS with the
+fast mapping. ``u_ts_unit``, ``g_venue_0_u_trig``, ``g_port_0_u_mac_rx`` and the fast netlists of
+the feed, the parsers and the other MACs are from the first run, whose RTL those units share. The
+joined netlist holds 1,020,610 cells and macros in 19 unit instances.
 
 .. list-table::
    :header-rows: 1
@@ -473,21 +483,17 @@ book, the three parsers, the three TX PCS and the RX PCS and MAC of ports 1 and 
    * - Run
      - Result
      - Time and memory
-   * - Icarus, ``dv/gate/gate.py --no-synth``
-     - Fails. 3,999 unknown outputs in 2,000 cycles: ``s_axil_bresp`` in every cycle and
-       ``tx_word`` from the second cycle on. Every other checked output is known.
+   * - Icarus, first run, ``dv/gate/gate.py --no-synth``
+     - Failed. 3,999 unknown outputs in 2,000 cycles: ``s_axil_bresp`` in every cycle and
+       ``tx_word`` from the second cycle on. Every other checked output was known.
      - Compile 189 s, run 1,099 s, peak 9.75 GB (the compile)
+   * - Icarus, second run, ``dv/gate/gate.py --no-synth --only icarus``
+     - Passes. Every checked output is known in each of the 2,000 cycles after reset.
+     - Compile 204 s, run 862 s, peak 10.0 GB
    * - Verilator, ``dv/gate/gate.py --no-synth --only verilator``
      - Not run. The build was stopped during Verilation after 11 minutes at 9.3 GB, so the
        test never started.
      - Stopped to keep within the memory of the shared machine
-
-Both unknown outputs come from registers that the RTL never resets, so the netlist and the
-cell models behave as the RTL does. ``s_axil_bresp`` in dzh_host_axil is written only when a
-write is answered, so it is X until the first write. The 58-bit scrambler state in
-dzh_pcs_tx_gbx is loaded only from its own output, so an X start never clears in simulation,
-although any start state works on the line. Each needs a reset in its unit before the Icarus
-run can pass.
 
 Synthesis run time
 ^^^^^^^^^^^^^^^^^^

@@ -186,4 +186,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add, and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drives | Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, so two drives of one signal from different lines in one time step can land in the wrong order. The CSR and table drives of the unit testbenches use clocking blocks or blocking assignments at the falling edge, and the data drives of the unit testbenches and the top-level BFMs other than the AXI4-Lite BFM have not been checked for it. |
-| Not run | GATE_NOT_RUN, the layout of every unit but dzh_ts and dzh_mac_rx, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |
+| Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts and dzh_mac_rx, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

@@ -147,6 +147,7 @@ the synthesis or layout target named.
 | Formal proofs | 13 pass (10 unbounded, 3 bounded at 10 to 24 cycles), 4 undecided or timed out and 1 bounded run failing on a harness invariant, each a known issue | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin by 19.8 ps (see known issues) | `make synth-<unit>` |
+| Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
 

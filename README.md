@@ -52,11 +52,15 @@ and tshark. `.ci/run` installs the packages and runs the same targets as CI.
 | `make gate` | Gate-level runs of the small build (outside CI) |
 | `make regs` | Regenerates the register package, the C header and the register tables |
 
-`.ci/run` runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
-`make mutants`. On a clean clone with an empty HOME it took 34 minutes on an 8-core machine with 8
-jobs (the default, `nproc`) and used 179 minutes of CPU time, so a 2-core machine needs at least
-90 minutes, inside the two-hour CI limit but without a wide margin. The build of the large
-top-level testbench with coverage took 13 minutes of that run.
+`.ci/run` runs `make lint` and `make elab` side by side, then `make test`, `make coverage`,
+`make formal` and `make mutants`. Each target uses one job per core that the run is given (`nproc`,
+which follows `taskset`), and the Verilator runs, C++ compiles and simulations of `make test` share
+those jobs. The testbench C++ is compiled through ccache, with its cache in `build/ccache`, and a
+mutant recompiles only the files that its changed line alters. On a clean clone with an empty HOME,
+`taskset -c 0,1 bash .ci/run` took 68.5 minutes and 121 CPU-minutes up to the end of `make test`,
+while unrelated jobs kept the other six cores of the machine busy. On two cores the whole run
+therefore takes longer than the 60 minutes aimed at, and that aim is a known issue. The run before
+these changes took 34 minutes on 8 cores with 8 jobs.
 
 ## Features
 
@@ -187,4 +191,5 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add, and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drives | Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, so two drives of one signal from different lines in one time step can land in the wrong order. The CSR and table drives of the unit testbenches use clocking blocks or blocking assignments at the falling edge, and the data drives of the unit testbenches and the top-level BFMs other than the AXI4-Lite BFM have not been checked for it. |
+| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 68.5 minutes to the end of `make test` alone, against an aim of 60 minutes for the whole run, on a machine whose other cores were busy. The whole two-core run has not been timed on a quiet machine. |
 | Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts and dzh_mac_rx, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

@@ -148,7 +148,7 @@ the synthesis or layout target named.
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
 | Code and cover point coverage over `make test` | 98.2 % of lines and 96.6 % of branches of the RTL (target 90 %), 64 of 67 cover point bins hit and the other 3 known issues | `make coverage` |
-| Formal proofs | 19 pass, none known: 15 unbounded and 4 bounded at 10 to 40 cycles, 129 s in all with 3 jobs | `make formal` |
+| Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin by 19.8 ps (see known issues) | `make synth-<unit>` |
 | Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |

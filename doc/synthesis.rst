@@ -373,6 +373,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads.
      - 0
      - 65.8
      - 4,376
+   * - dzh_parse
+     - ``g_port_0_u_parser``, large build
+     - 30,850
+     - 3,529.0
+     - 45.2
+     - 345.5
+     - 33.9
+     - 1,510.6
+     - 27.2
+     - 0
+     - 200.7
+     - 8,692
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -381,6 +393,11 @@ by ``make pnr-report``:
   ``PNR_TARGET=do-6_report`` to write ``6_dzh_final.rpt``, and the run time includes that step.
 * dzh_mac_rx: ``make pnr PNR_UNIT=g_port_0_u_mac_rx NUM_CORES=2``, after ``make synth-mac_rx``.
   Its worst setup and hold paths start at ``line.beat`` inputs.
+* dzh_parse: ``make pnr PNR_UNIT=g_port_0_u_parser NUM_CORES=3``, after ``make synth-parse``
+  (777.3 ps before placement). Its 5,873 interface pins did not fit the die edge at two-track
+  spacing, so ``syn/config.mk`` places pins one track apart, which the dzh_ts and dzh_mac_rx runs
+  did not. Its worst paths start at ``frame.beat`` inputs. The run time includes the stages of a
+  first attempt that stopped at pin placement.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -400,10 +417,6 @@ took 47.9 minutes. The following units of the planned list have no finished run.
      - Instance
      - Cells
      - State
-   * - dzh_parse
-     - ``g_port_0_u_parser``, large build
-     - 24,739
-     - Synthesized (777.3 ps slack before placement). Not started.
    * - dzh_host
      - ``u_host``, small build
      - 91,776

@@ -154,6 +154,7 @@ the synthesis or layout target named.
 | Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
+| Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's RTL, before the reset of the
 TX scrambler state and of the AXI4-Lite write response, which change no timing. Four of them fail
@@ -192,4 +193,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drives | Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, so two drives of one signal from different lines in one time step can land in the wrong order. The CSR and table drives of the unit testbenches use clocking blocks or blocking assignments at the falling edge, and the data drives of the unit testbenches and the top-level BFMs other than the AXI4-Lite BFM have not been checked for it. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 68.5 minutes to the end of `make test` alone, against an aim of 60 minutes for the whole run, on a machine whose other cores were busy. The whole two-core run has not been timed on a quiet machine. |
-| Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts and dzh_mac_rx, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |
+| Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts, dzh_mac_rx and dzh_parse, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

@@ -331,7 +331,7 @@ Results
 
 The table gives the runs that finished. Cells are the standard cells after layout, including
 the buffers, clock tree and hold cells that the flow adds, and excluding fill and tap cells.
-Run time is the sum of the stage times on a shared machine with 4 threads.
+Run time is the sum of the stage times on a shared machine with 4 threads (3 for dzh_parse).
 
 .. list-table:: Layout of the units, extracted parasitics
    :header-rows: 1

@@ -120,7 +120,7 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: the Verilator gate-level run, the layout of every unit but dzh_ts and dzh_mac_rx,
+Not yet covered: the Verilator gate-level run, the layout of every unit but dzh_ts, dzh_mac_rx and dzh_parse,
 and the cover points listed in ``dv/coverage/bins.known``. The runs of ``make test-long`` that the
 README gives with an earlier tree were not repeated on this one.
 

@@ -121,8 +121,9 @@ listed in ``dv/lists/*.known`` and in the README.
      - ``top_*``
 
 Not yet covered: the Verilator gate-level run, the layout of every unit but dzh_ts, dzh_mac_rx and dzh_parse,
-and the cover points listed in ``dv/coverage/bins.known``. The runs of ``make test-long`` that the
-README gives with an earlier tree were not repeated on this one.
+and the cover points listed in ``dv/coverage/bins.known``. ``make test-long`` was run on this
+release's RTL before the reset of the TX scrambler state and of the AXI4-Lite write response, and
+four of its runs fail one RX timestamp check each, as listed in ``dv/lists/*.known``.
 
 Bus request counts
 ~~~~~~~~~~~~~~~~~~

@@ -150,10 +150,23 @@ and the beat register is loaded in the next cycle.
 
 A byte whose last bit is in the RX word sampled at ``rx_clk`` edge e is carried by the beat that
 ``line.beat`` presents from the second ``clk`` edge after the first ``clk`` edge that follows
-``rx_clk`` edge e + 2. This is more than 4 and at most 5 ``clk`` cycles after edge e, and the spread
-of one cycle is the phase of the two clocks. The tail of an entry that is read over two cycles comes
-one cycle later, and so does an entry that waits behind one it cannot be merged with, which happens
-only at 25G.
+``rx_clk`` edge e + 2 (a ``clk`` edge at the same instant as that edge does not follow it). With no
+older entry waiting, this is more than 4 and at most 5 ``clk`` cycles after edge e, and the spread of
+one cycle is the phase of the two clocks.
+
+The reader reads one entry, or two that it merges, per cycle and in order. An entry is read in the
+cycle given above or in the cycle after the read of the entry before it, whichever is later, unless
+it is merged into that read. The second part of an entry that is read over two cycles is read one
+cycle after the first. A wait therefore passes on to the following entries until a read merges two
+of them.
+
+When ``rx_clk`` is faster than ``clk``, two entries become visible in one cycle once per slip of the
+two clocks (about every 10,000 cycles at 100 ppm). At 10G an entry holds at most 4 bytes, so the next
+two entries that neither end nor start a frame are merged and the wait ends there. An entry that
+starts a frame is never merged, so it comes one cycle late when it becomes visible together with
+the entry before it, even an entry with no bytes. At 25G two data entries of 9 or 10 bytes do not fit
+in one beat, so a wait that begins inside a frame lasts until a merge and can reach the start of the
+next frame.
 
 .. list-table:: Latency measured in the unit testbench, in ``clk`` cycles from edge e
    :header-rows: 1

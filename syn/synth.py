@@ -171,6 +171,30 @@ def run_instance(job, env, reuse):
     return job
 
 
+def run_blocks(modules, build, jobs, build_dir, env, reuse):
+    """Synthesize submodules as layout blocks, each named like a unit instance after its path."""
+    blocks = []
+    for module in modules:
+        match = re.fullmatch(r"dzh_(\w+)\$(dzh_t2t\..+)", module)
+        if not match:
+            print(f"not a submodule name: {module}")
+            return 2
+        name = re.sub(r"[^A-Za-z0-9]+", "_", match[2])
+        blocks.append(Job(name, match[1], module, build_dir / name))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        list(pool.map(lambda job: run_instance(job, env, reuse), blocks))
+
+    failing = []
+    for job in blocks:
+        report = build_dir / f"report_{job.name}.md"
+        failing += write_report(report, build, [job.unit], [job], None)
+        print(f"wrote {report.relative_to(ROOT)}")
+    if any(job.error for job in blocks):
+        return 2
+    return 1 if failing else 0
+
+
 def row(label, job):
     worst = job.paths["worst"]
     return (f"| {label} | {job.cells} | {job.area:.1f} | {job.slack():.1f} | {worst['depth']} | "
@@ -256,6 +280,11 @@ def main():
                         help="ABC mapping script; fast is for the gate-level netlist only")
     parser.add_argument("--reuse", action="store_true",
                         help="time the netlists as they are, without checking that they are current")
+    parser.add_argument("--block", action="append",
+                        help="synthesize and time a submodule alone as a layout block, by its "
+                             "elaborated module name, for example "
+                             "'dzh_book_bank$dzh_t2t.g_venue[0].u_book_unit.g_bank[0].u_bank' "
+                             "(repeatable)")
     parser.add_argument("--link", action="store_true",
                         help="with --unit, also time the top with these instances linked under it "
                              "and every other instance left as a black box")
@@ -267,6 +296,12 @@ def main():
     build_dir = ROOT / (args.build_dir or default_dir)
     env = dict(os.environ, **library_env(build_dir, args.build, args.abc))
     units = args.unit or UNITS
+
+    if args.block:
+        if args.link or args.unit or args.instance:
+            print("--block takes no --unit, --instance or --link")
+            return 2
+        return run_blocks(args.block, args.build, args.jobs, build_dir, env, args.reuse)
 
     # elaborate the whole design and list the unit instances
     top = Job("dzh_t2t", None, None, build_dir / "dzh_t2t")

@@ -48,5 +48,13 @@ export MACRO_PLACE_HALO = 2 2
 # unit instances bring thousands of interface pins, more than two-track spacing fits on the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# these blocks have more ports than one-track spacing fits on the edge of a 40 % die, so they get
+# a larger die at a lower utilisation
+DZH_UTILIZATION_u_host_u_tbl          = 12
+DZH_UTILIZATION_u_ord_g_port_0_u_port = 10
+ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
+export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
+endif
+
 # sign-off figures per corner, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(DZH_ROOT)/syn/pnr_final.tcl

@@ -324,7 +324,7 @@ memory summed and taken from the stage logs.
 ``make pnr-report`` exits with 0 when every run passes, 1 when a run misses a criterion and 2
 when a run is not finished or a report, a section or a line of it cannot be read.
 
-Units over 40,000 cells are laid out at a reduced size, and the table says which size.
+Units over about 30,000 cells are laid out as blocks, as described under Layout blocks.
 
 Results
 ~~~~~~~
@@ -429,6 +429,348 @@ took 47.9 minutes. The following units of the planned list have no finished run.
      - Its synthesis did not finish in the session. Not started.
 
 The cell counts of this table are from synthesis, before the flow adds buffers.
+
+Layout blocks
+~~~~~~~~~~~~~
+
+A layout run of about 30,000 cells takes over three hours on this machine (dzh_parse, 30,850
+cells, 200.7 minutes and 8.7 GB), and about 60,000 cells need 18 GB. A unit over about 30,000
+cells is therefore laid out as blocks. A block is one submodule of the unit at full size,
+synthesized and timed alone with the constraints of a unit instance. Its logic and pipeline stages
+are those of the product, and only its neighbours are replaced by the input and output delays of
+its ports. One instance stands for a group of identical instances, for example one of the four
+banks of dzh_book.
+
+A block is synthesized by ``syn/synth.py --block <module>``, where the module is named as
+``read_slang`` elaborates it: the definition name, ``$`` and the instance path from ``dzh_t2t``.
+The netlist goes to ``build/syn/<name>/netlist.v`` and the report to
+``build/syn/report_<name>.md``. The name is ``dzh_t2t`` and the instance path with every other
+character replaced by ``_``, as for a unit instance, so ``make pnr`` takes the block by that name
+without the ``dzh_t2t_`` prefix:
+
+.. code-block:: sh
+
+   syn/synth.py --block 'dzh_book_bank$dzh_t2t.g_venue[0].u_book_unit.g_bank[0].u_bank'
+   make pnr PNR_UNIT=g_venue_0_u_book_unit_g_bank_0_u_bank
+
+With ``--build small`` the block is taken from the small build into ``build/syn-small`` and is laid
+out with ``PNR_BUILD=small``. ``syn/config.mk`` gives ``u_host_u_tbl`` and ``u_ord_g_port_0_u_port``
+a core utilisation of 12 % and 10 % in place of 40 %, because their 3,978 and 9,800 ports do not
+fit on the edge of a 40 % die at one-track spacing.
+
+Blocks
+^^^^^^
+
+Every block below was synthesized once by ``syn/synth.py --block``, on the large build unless the
+row says otherwise. Cells
+exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
+run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
+layout run times of dzh_ts and dzh_parse, and it does not account for macros.
+
+.. list-table:: Layout blocks
+   :header-rows: 1
+   :widths: 10 34 8 10 7 10 7 10
+
+   * - Unit
+     - Block
+     - Alike
+     - Cells
+     - Macros
+     - Slack (ps)
+     - Levels
+     - Run time (min)
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_extract``
+     - 1
+     - 37,449
+     - 0
+     - 1,856.3
+     - 13
+     - 315
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_tbl``
+     - 1
+     - 66,084
+     - 0
+     - 1,401.1
+     - 11
+     - 600
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_line_a``
+     - 2
+     - 18,885
+     - 7
+     - 605.7
+     - 25
+     - 140
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_walk``
+     - 1
+     - 13,284
+     - 0
+     - 441.4
+     - 28
+     - 95
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_event_queue``
+     - 1
+     - 8,861
+     - 0
+     - 1,335.7
+     - 10
+     - 60
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_intake``
+     - 1
+     - 4,894
+     - 0
+     - 1,548.9
+     - 7
+     - 30
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_arb``
+     - 1
+     - 2,934
+     - 0
+     - 1,261.6
+     - 12
+     - 15
+   * - dzh_book
+     - ``g_venue_0_u_book_unit_g_bank_0_u_bank``
+     - 4
+     - 15,636
+     - 20
+     - 1,801.2
+     - 13
+     - 115
+   * - dzh_book
+     - ``g_venue_0_u_book_unit_u_lookup``
+     - 1
+     - 3,368
+     - 24
+     - 1,659.5
+     - 14
+     - 20
+   * - dzh_trig
+     - ``g_venue_0_u_trig_u_eval``
+     - 1
+     - 24,570
+     - 0
+     - 1,127.1
+     - 28
+     - 195
+   * - dzh_risk
+     - ``u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank``
+     - 8
+     - 17,122
+     - 16
+     - 729.9
+     - 24
+     - 125
+   * - dzh_ord
+     - ``u_ord_u_sess``
+     - 1
+     - 29,393
+     - 0
+     - 1,806.8
+     - 13
+     - 235
+   * - dzh_ord
+     - ``u_ord_u_verdict``
+     - 1
+     - 39,196
+     - 0
+     - 780.1
+     - 33
+     - 330
+   * - dzh_ord
+     - ``u_ord_u_tmpl``
+     - 1
+     - 35,037
+     - 2
+     - 1,711.7
+     - 26
+     - 290
+   * - dzh_ord
+     - ``u_ord_g_port_0_u_port``
+     - 4
+     - 24,752
+     - 0
+     - 1,116.3
+     - 14
+     - 195
+   * - dzh_ord
+     - ``u_ord_u_log``
+     - 1
+     - 30,708
+     - 0
+     - 1,739.4
+     - 3
+     - 250
+   * - dzh_ord
+     - ``u_ord_u_txi``
+     - 1
+     - 9,336
+     - 0
+     - 1,254.1
+     - 14
+     - 65
+   * - dzh_ord
+     - ``u_ord_g_session_0_u_queue``
+     - 8
+     - 7,097
+     - 0
+     - 1,464.9
+     - 9
+     - 45
+   * - dzh_host
+     - ``u_host_u_rej``
+     - 1
+     - 31,602
+     - 0
+     - 2,097.4
+     - 9
+     - 260
+   * - dzh_host
+     - ``u_host_u_evt``
+     - 1
+     - 18,002
+     - 0
+     - 2,071.8
+     - 10
+     - 135
+   * - dzh_host
+     - ``u_host_u_slow_g_port_0_u_port``
+     - 6
+     - 11,575
+     - 1
+     - 1,818.4
+     - 1
+     - 80
+   * - dzh_host
+     - ``u_host_u_tbl``
+     - 1
+     - 4,605
+     - 0
+     - 1,451.8
+     - 9
+     - 30
+   * - dzh_host
+     - ``u_host_u_log``
+     - 1
+     - 3,530
+     - 1
+     - 2,072.8
+     - 7
+     - 20
+   * - dzh_host
+     - ``u_host_u_txi``
+     - 1
+     - 682
+     - 0
+     - 2,215.0
+     - 4
+     - 5
+   * - dzh_host
+     - ``u_host_u_axil``
+     - 1
+     - 441
+     - 0
+     - 2,293.8
+     - 2
+     - 5
+   * - dzh_risk
+     - ``u_risk_unit_u_check_u_session``, small build
+     - 1
+     - 10,784
+     - 0
+     - 1,029.2
+     - 18
+     - 75
+
+Six blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
+and would need about 18 GB, so it cannot be laid out on this machine at full size. Its 13,074
+flops hold the shadow and active copies of the 32 message types and their eight field
+descriptors. ``u_ord.u_verdict`` (39,196), ``u_feed.u_extract`` (37,449), ``u_ord.u_tmpl``
+(35,035), ``u_host.u_rej`` (31,602) and ``u_ord.u_log`` (30,708) are over the size by 2 to 31 %,
+and each run is estimated to take longer than that of dzh_parse.
+
+dzh_risk_session is over the size at full size and is given as a block of the small build, with
+two sessions and one order port in place of eight and two. Its stages and field widths are those
+of the large build, but the session multiplexers are narrower, so its timing is better than that
+of the large build.
+
+Logic outside the blocks
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The logic of a unit's own module, and every submodule too large to be a block, is not laid out by
+the blocks. The gate counts below come from a Yosys run without ABC that keeps the hierarchy
+(``synth -noabc`` on the unit instance, ``stat`` per module), so they are generic gates, not ASAP7
+cells. The ratio of ASAP7 cells to generic gates was 0.6 to 2.5 over the blocks above.
+
+.. list-table:: Logic not covered by a block, large build
+   :header-rows: 1
+   :widths: 14 36 12 38
+
+   * - Unit
+     - Logic
+     - Generic gates
+     - Smaller size
+   * - dzh_feed
+     - ``u_tbl`` (dzh_feed_tbl), a block of 66,084 cells
+     - 24,666
+     - The 32 message types are the same in both builds. A parameter for the number of types in dzh_feed_tbl would reduce it.
+   * - dzh_feed
+     - The unit's own module
+     - 2,710
+     - Not measured in the small build.
+   * - dzh_book
+     - The unit's own module
+     - 16,199
+     - 16,178 in the small build, where only the bank depth is smaller.
+   * - dzh_trig
+     - The unit's own module, with the eight message contexts
+     - 55,984
+     - None. The unit has 65,143 cells in the large build and 64,862 in the small build.
+   * - dzh_risk
+     - The unit's own module
+     - 7,646
+     - 6,110 in the small build.
+   * - dzh_risk
+     - ``g_venue[*].u_instr`` (dzh_risk_instr) without its banks, two alike
+     - 36,980 each
+     - The same in the small build.
+   * - dzh_risk
+     - ``u_check`` (dzh_risk_check) without ``u_session``
+     - 45,653
+     - 22,637 in the small build.
+   * - dzh_risk
+     - ``u_check.u_session`` (dzh_risk_session)
+     - 40,174
+     - 10,772 in the small build, where it is a block (see Blocks).
+   * - dzh_ord
+     - The unit's own module
+     - 28,615
+     - 9,303 in the small build.
+   * - dzh_ord
+     - ``g_port[4]`` and ``g_port[5]`` (dzh_ord_port, order ports)
+     - 45,939 each
+     - 35,156 in the small build.
+   * - dzh_host
+     - The unit's own module and the own module of ``u_slow``
+     - 3,083 and 6,276
+     - 2,587 and 5,063 in the small build.
+
+Limits
+^^^^^^
+
+* A block sees its neighbours only through the 620.6 ps input and output delays, so a path that
+  crosses from one block to another, or to logic outside the blocks, is not signed off by the block
+  layouts.
+* Inputs that the unit ties to a constant are free inputs of a block, so a block can keep logic
+  that the unit's own synthesis removes.
+* dzh_ts, dzh_mac_rx and dzh_parse hold no macro, so the macro placement of the flow has not yet
+  been run on a block with fakeram macros.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -87,5 +87,79 @@ foreach clock [all_clocks] {
   report_worst "clock:$name" \
     [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1 -to $clock]
 }
+
+# paths between linked instances, one search per ordered pair and per round trip
+if {[info exists ::env(SYN_CROSS)]} {
+  set instances $::env(SYN_CROSS)
+  foreach name $instances {
+    set cell [get_cells -quiet [string map {[ \\[ ] \\]} $name]]
+    if {[llength $cell] != 1} {
+      error "no linked instance $name"
+    }
+    set inputs($name) [get_pins -of_objects $cell -filter "direction == input"]
+    set driven($name) {}
+    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+      foreach net [get_nets -quiet -of_objects $pin] {
+        dict set driven($name) [get_full_name $net] 1
+      }
+    }
+  }
+
+  # a wire edge that leaves one instance and enters another crosses both boundary pins at
+  # once, and a -through list matches one edge only, so each crossing is named by the input
+  # pins of the receiving instance whose nets the sending instance drives
+  foreach from $instances {
+    foreach to $instances {
+      set entry($from,$to) {}
+      if {$from eq $to} {
+        continue
+      }
+      foreach pin $inputs($to) {
+        foreach net [get_nets -quiet -of_objects $pin] {
+          if {[dict exists $driven($from) [get_full_name $net]]} {
+            lappend entry($from,$to) $pin
+          }
+        }
+      }
+    }
+  }
+
+  close [open $::env(SYN_OUT)/crossings.rpt w]
+  proc report_crossing {label path_ends} {
+    set file [open $::env(SYN_OUT)/crossings.rpt a]
+    puts $file "\n$label"
+    close $file
+    if {[llength $path_ends] > 0} {
+      sta::redirect_file_append_begin $::env(SYN_OUT)/crossings.rpt
+      sta::report_path_end [lindex $path_ends 0]
+      sta::redirect_file_end
+    }
+  }
+
+  foreach from $instances {
+    foreach to $instances {
+      if {$from eq $to} {
+        continue
+      }
+      set label "cross:$from>$to"
+      set path_ends {}
+      if {[llength $entry($from,$to)] > 0} {
+        set path_ends [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1 \
+          -through $entry($from,$to)]
+      }
+      report_worst $label $path_ends
+      report_crossing $label $path_ends
+      if {[llength $entry($to,$from)] == 0 || [llength $path_ends] == 0} {
+        continue
+      }
+      set label "cross:$from>$to>$from"
+      set path_ends [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1 \
+        -through $entry($from,$to) -through $entry($to,$from)]
+      report_worst $label $path_ends
+      report_crossing $label $path_ends
+    }
+  }
+}
+
 puts [format "result tns %.1f" [total_negative_slack -max]]
 puts "result done"

@@ -42,6 +42,7 @@ class Job:
         self.cells = None
         self.area = None
         self.paths = {}
+        self.crossings = []
 
     def slack(self):
         return float(self.paths["worst"]["slack"])
@@ -114,10 +115,104 @@ def read_stat(job, exclude=()):
     return int(top["num_cells"]) - boxes, float(top["area"])
 
 
-def time_design(job, env, netlists):
+NAME = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
+ITEM = re.compile(rf"({NAME})\s*(?:\[(\d+)(?::(\d+))?\])?|(\d+)'b([01xz]+)")
+DECLARATION = re.compile(rf"^\s*(?:input|output|inout|wire)\s*(?:\[(\d+):(\d+)\])?\s*({NAME})\s*;")
+ASSIGN = re.compile(r"^\s*assign\s+(.*?)\s*=\s*(.*?)\s*;\s*$")
+TIE_CELL = re.compile(rf"^\s*TIE(?:LO|HI)x1_ASAP7_75t_R\s+{NAME}\s*\(\s*$")
+TIE_PIN = re.compile(rf"^\s*\.[LH]\(({NAME})\s*\)\s*$")
+
+
+def expand(text, widths):
+    """Bits of an assign side, most significant first."""
+    text = text.strip()
+    if text.startswith("{"):
+        text = text[1:-1]
+    bits = []
+    for part in text.split(","):
+        match = ITEM.fullmatch(part.strip())
+        if not match:
+            raise ValueError(f"cannot read '{part.strip()}'")
+        name, high, low, size, value = match.groups()
+        if size:
+            fill = value[0] if value[0] in "xz" else "0"
+            bits += [f"1'b{bit}" for bit in value.rjust(int(size), fill)]
+            continue
+        if high is None:
+            msb, lsb = widths.get(name, (None, None))
+            if msb is None:
+                bits.append(name)
+                continue
+            high, low = msb, lsb
+        low = high if low is None else low
+        step = -1 if int(high) >= int(low) else 1
+        bits += [f"{name} [{index}]" for index in range(int(high), int(low) + step, step)]
+    return bits
+
+
+def link_netlist(source, target):
+    """Copy a unit netlist for a link, without its tie cells and the port bits they drive.
+
+    A unit drives the slices of the shared buses that belong to other units from its single tie
+    cell, and OpenSTA merges assigned nets, so in a link the tie nets of two units join those
+    buses into one net with thousands of drivers, and the search no longer finishes. A constant
+    starts no path, so the copy leaves these bits undriven.
+    """
+    lines = source.read_text().splitlines()
+    widths = {}
+    ports = set()
+    for line in lines:
+        match = DECLARATION.match(line)
+        if match:
+            high, low, name = match.groups()
+            widths[name] = (high, low) if high is not None else (None, None)
+            if line.split()[0] in ("input", "output", "inout"):
+                ports.add(name)
+
+    ties = set()
+    kept = []
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if TIE_CELL.match(line):
+            pin = TIE_PIN.match(lines[index + 1])
+            if not pin or lines[index + 2].strip() != ");":
+                raise ValueError(f"{source}: unexpected tie cell at line {index + 1}")
+            net = pin.group(1)
+            if net.split(" [")[0] in ports:
+                raise ValueError(f"{source}: tie cell drives port {net}")
+            ties.add(net)
+            index += 3
+            continue
+        kept.append(line)
+        index += 1
+
+    dropped = 0
+    result = []
+    for line in kept:
+        match = ASSIGN.match(line)
+        if not match:
+            result.append(line)
+            continue
+        left = expand(match.group(1), widths)
+        right = expand(match.group(2), widths)
+        if len(left) != len(right):
+            raise ValueError(f"{source}: assign of {len(left)} bits from {len(right)}")
+        for bit, value in zip(left, right):
+            if value in ties or value.startswith("1'b"):
+                dropped += 1
+            else:
+                result.append(f"  assign {bit} = {value};")
+    target.write_text("\n".join(result) + "\n")
+    return dropped
+
+
+def time_design(job, env, netlists, crossings=()):
     (job.out / "sta.log").unlink(missing_ok=True)
     env = dict(env, SYN_OUT=str(job.out), SYN_TOP=job.name,
                SYN_NETLISTS=" ".join(str(path) for path in netlists))
+    if crossings:
+        env["SYN_CROSS"] = " ".join(crossings)
     with open(job.out / "sta.log", "w") as log:
         status = subprocess.run(["sta", "-no_splash", "-exit", str(SYN / "sta.tcl")],
                                 cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
@@ -136,12 +231,20 @@ def time_design(job, env, netlists):
             job.paths.setdefault(label, {})[key] = value
         elif not OTHER_RESULT.match(line):
             return f"unparsed timing line: {line}"
+        elif line.startswith("result cross:"):
+            job.paths[line.split()[1]] = None
 
     clocks = [label for label in job.paths if label.startswith("clock:")]
     if not clocks or "worst" not in job.paths:
         return "no constrained path"
-    for label in ["worst"] + clocks + endpoints(job):
+    job.crossings = [label for label in job.paths if label.startswith("cross:")]
+    expected = len(crossings) * (len(crossings) - 1)
+    if len([label for label in job.crossings if label.count(">") == 1]) != expected:
+        return "crossing report incomplete"
+    for label in ["worst"] + clocks + endpoints(job) + job.crossings:
         values = job.paths[label]
+        if values is None:
+            continue
         if set(values) != {"slack", "start", "end", "depth"}:
             return f"incomplete {label} result"
         try:
@@ -231,6 +334,19 @@ def write_report(path, build, units, instances, top, linked=None):
                 lines.append(f"| {int(label.split(':')[1]) + 1} | {float(values['slack']):.1f} | "
                              f"{values['depth']} | `{values['start']}` | `{values['end']}` |")
 
+    if top and not top.error and top.crossings:
+        lines += ["", "## Crossings", "",
+                  "| Crossing | Slack (ps) | Levels | Start | End |",
+                  "|---|---:|---:|---|---|"]
+        for label in top.crossings:
+            values = top.paths[label]
+            name = label[6:].replace(">", " to ")
+            if values is None:
+                lines.append(f"| {name} | no path | | | |")
+            else:
+                lines.append(f"| {name} | {float(values['slack']):.1f} | {values['depth']} | "
+                             f"`{values['start']}` | `{values['end']}` |")
+
     lines += ["", "## Failing paths", ""]
     for job in failing:
         worst = job.paths["worst"]
@@ -308,7 +424,8 @@ def main():
         report = build_dir / "report.md"
         names = [line.split()[1] for line in
                  (top.out / "units.txt").read_text().splitlines()]
-        netlists = [top.out / "netlist.v"] + [job.out / "netlist.v" for job in instances]
+        netlists = [top.out / "netlist.v"]
+        crossings = []
         if any(job.error for job in instances):
             top.error = "not timed, a unit failed"
         else:
@@ -325,8 +442,17 @@ def main():
             report = build_dir / f"report_link_{label}.md"
             top.out = build_dir / f"link_{label}"
             top.out.mkdir(parents=True, exist_ok=True)
+        if args.unit or args.instance:
+            crossings = [job.module.split("$", 1)[1].removeprefix("dzh_t2t.") for job in instances]
         if not top.error:
-            top.error = time_design(top, env, netlists)
+            try:
+                for job in instances:
+                    link_netlist(job.out / "netlist.v", job.out / "netlist_link.v")
+                    netlists.append(job.out / "netlist_link.v")
+            except (OSError, ValueError) as error:
+                top.error = f"no link netlist ({error})"
+        if not top.error:
+            top.error = time_design(top, env, netlists, crossings)
         print(f"dzh_t2t: {top.error or f'{top.slack():.1f} ps'}", flush=True)
 
     failing = write_report(report, args.build, units, instances, top, linked)

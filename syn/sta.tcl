@@ -97,10 +97,17 @@ if {[info exists ::env(SYN_CROSS)]} {
       error "no linked instance $name"
     }
     set inputs($name) [get_pins -of_objects $cell -filter "direction == input"]
+    # every unit has output pins on the whole of each shared bus, so a net counts only where
+    # a cell inside the instance drives it
     set driven($name) {}
     foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
       foreach net [get_nets -quiet -of_objects $pin] {
-        dict set driven($name) [get_full_name $net] 1
+        foreach driver [sta::net_driver_pins $net] {
+          if {[string first "$name/" [get_full_name $driver]] == 0} {
+            dict set driven($name) [get_full_name $net] 1
+            break
+          }
+        }
       }
     }
   }

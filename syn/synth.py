@@ -202,7 +202,7 @@ def link_netlist(source, target):
             if value in ties or value.startswith("1'b"):
                 dropped += 1
             else:
-                result.append(f"  assign {bit} = {value};")
+                result.append(f"  assign {bit} = {value} ;")
     target.write_text("\n".join(result) + "\n")
     return dropped
 

@@ -47,6 +47,15 @@ The report of a partial link is ``build/syn/report_link_<names>.md``. Every timi
 the ten worst endpoints over all clocks, and ``timing.rpt`` in the run's folder holds the full
 paths.
 
+A partial link also reports the crossings between the linked instances: the worst path for every
+ordered pair of instances, and for every round trip that leaves an instance, passes through
+another and comes back. The full paths are in ``crossings.rpt`` of the link's folder
+(``build/syn/link_<names>``). Each crossing is searched through the input pins of the receiving
+instance whose nets the sending instance drives. A wire that leaves one instance and enters
+another crosses both boundary pins in one timing edge, and OpenSTA matches one ``-through`` list
+per edge, so a search through the output pins of one instance and then the input pins of the
+next finds no path.
+
 Flow
 ----
 
@@ -64,6 +73,13 @@ strengths, scan flip-flops and clock gates are not used.
 
 Each instance is timed alone, with the constraints of the layout run applied to its own ports.
 The whole design is timed with the same constraints on the top-level ports.
+
+A link reads each instance netlist from a copy without tie cells (``netlist_link.v`` in the
+instance's folder). An instance ties every bit of the shared buses that belongs to another unit
+(CSR read data, table responses, decisions, host queues) to the net of its one tie cell, and
+OpenSTA merges the nets of an ``assign``. In a link the tie nets of two instances therefore join
+those buses into nets with thousands of drivers, and the first search of such a link did not
+finish. A constant starts no path, so leaving these bits undriven loses no path.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -95,7 +111,7 @@ The estimate leaves out everything that placement and routing add:
 * Hold is not checked.
 * Clock-domain crossings are not timed. Every crossing goes through a ``dzh_sync_*`` instance.
 * A unit timed alone sees its neighbours only as input and output delays. Paths that cross units
-  are timed in the whole-design run.
+  are timed only in a link.
 
 Results
 -------
@@ -159,10 +175,10 @@ the cells between the launch and capture points of the worst path.
      - ``book.state`` input to ``u_eval.record``
    * - dzh_risk
      - ``u_risk_unit``
-     - 338,210
-     - 476,133
-     - 280.2
-     - 41
+     - 336,231
+     - 475,959
+     - 154.3
+     - 43
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
@@ -193,22 +209,27 @@ the cells between the launch and capture points of the worst path.
      - 10
      - ``csr.req`` input to ``read_data_q``
 
-Area includes the fakeram macros at their Liberty area. The rows of dzh_feed, dzh_trig and
-dzh_ord were measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's
-take became one bit wide with the read position worked out ahead of it, dzh_trig after it began
-to form the product of price and quantity and to register the decision's fan-out fields in four
-copies, and dzh_ord after the start rule and the verdict state carried with each order. The rows
+Area includes the fakeram macros at their Liberty area. The rows of dzh_feed and dzh_trig were
+measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's take became one
+bit wide with the read position worked out ahead of it, and dzh_trig after it began to form the
+product of price and quantity and to register the decision's fan-out fields in four copies. The
+dzh_ord row was measured after the start rule and the verdict state carried with each order, but
+before the wrong-port refusal and the host frame hold, so it is not from the current RTL. The rows
 of dzh_parse, dzh_pcs_tx, dzh_book, dzh_host and dzh_ts come from earlier runs of the same RTL.
 The later runs of ``make synth-book``, ``make synth-host`` and ``make synth-ts`` gave worst
 slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the earlier run.
 dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
-``risk.tx_start``, which the unit timing covers only through the assumed port delays.
+``risk.tx_start``. Its loop through dzh_risk is timed whole only in the link of the small build
+under Whole design.
 
-The dzh_risk row was measured by ``make synth-risk`` on the current RTL, in which dzh_trig forms
-the product of price and quantity and registers the decision's tag, instrument, session and side
-in four copies, and the position limit terms are summed beside the view select. It meets the
-clock by 280.2 ps, 19.8 ps short of the 300 ps margin, on a path from a copied decision field to
-the first check stage. The same RTL without the copies gave 33.5 ps over 45 levels.
+The dzh_risk row was measured by ``make synth-risk`` on the current RTL, after the reservation
+stage gained the flop and compare of REJ_WRONG_PORT. It meets the clock by 154.3 ps, 145.7 ps short
+of the 300 ps margin, on a path from a copied decision field to the first check stage. The
+compare is not on that path. The run before the change gave 280.2 ps over 41 levels on the same
+path, and the RTL before the decision fields were copied in dzh_trig gave 33.5 ps over 45 levels,
+so the mapping of this path moves by more than 100 ps with a small change elsewhere in the unit.
+``make synth-ord`` was not run on the current RTL, because this run of ``make synth-risk`` took
+87 minutes and left no time for it.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7
@@ -224,22 +245,123 @@ wrapper. The twelve host buffers would shrink only if merged into macros.
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` has not been run on the whole large build, so the large build's paths that cross
-units have not been timed. Its instances are synthesized one by one before the top is timed, and
-on the shared machine the single large instance synthesized in this session
-(``g_venue_0_u_trig``, 65,143 cells, 1,495.3 ps) took 17.4 minutes, while dzh_risk and dzh_ord
-are five and seven times its size.
+``make synth`` has not been run on the whole large build, because its 34 instances are
+synthesized one by one before the top is timed, and on the shared machine a single large instance
+takes from 17 minutes (``g_venue_0_u_trig``) to 87 minutes (``u_risk_unit``). The crossings were
+timed by partial links instead.
 
-The crossing of dzh_trig, dzh_risk and dzh_ord was timed on the small build instead, by
-``syn/synth.py --build small --reuse --link`` with the instances ``g_venue_0_u_trig``,
-``u_risk_unit``, ``u_ord``, ``u_host`` and ``u_ts_unit`` linked under the top level and the
-other instances left as black boxes. This times the loop from ``risk.order`` through dzh_ord back
-to ``risk.tx_start`` and into dzh_risk whole. Alone, the five instances meet the clock by
-1,364.8, 550.1, 952.8, 2,053.4 and 1,957.4 ps.
+On the large build, ``syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig
+--instance dzh_t2t_u_risk_unit`` linked dzh_trig of venue 0 and dzh_risk under the top with
+every other instance a black box. The dzh_risk netlist is the one of the row above. The dzh_trig
+netlist is from the earlier ``make synth-trig`` of the row above, whose dzh_trig sources are
+unchanged. The register package has since gained only the reject code constants, which dzh_trig
+does not use. The dzh_trig instance of venue 1 is the same RTL with another ``VENUE`` and was not
+linked. dzh_ord was not linked, because it has no netlist of the current RTL. The run took 2.0
+minutes with a peak of 1.3 GB, including the timing of each instance alone.
 
-The linked run had not finished its first timing report after 20 minutes of OpenSTA at 3.4 GB,
-when it was stopped, so no path of the crossing has been reported yet and the loop remains
-timed only as two halves against assumed port delays.
+.. list-table:: Crossings of the large build, slow corner, before placement
+   :header-rows: 1
+   :widths: 26 10 8 56
+
+   * - Path
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - dzh_trig to dzh_risk
+     - 677.1
+     - 43
+     - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
+   * - dzh_risk to dzh_trig
+     - no path
+     -
+     -
+   * - Worst path of the link (401,380 cells)
+     - 593.2
+     - 52
+     - ``g_venue[0].u_instr.g_limit_late[1].index_q`` to ``u_check.pending_now``, both in
+       dzh_risk
+
+The path that limits dzh_risk when it is timed alone (154.3 ps) is the dzh_trig to dzh_risk
+crossing. Launched by the ``dec.copy`` flop in dzh_trig, whose clock to output delay is 100.6 ps,
+in place of the 620.6 ps input delay, it meets the clock by 677.1 ps. Between its own flops
+dzh_risk meets the clock by 593.2 ps.
+
+The first partial link, of the small build's ``g_venue_0_u_trig``, ``u_risk_unit``, ``u_ord``,
+``u_host`` and ``u_ts_unit``, stalled in its first search because of the tie nets described under
+Flow. The cause was shown on the small build's fast-mapped netlists of ``u_risk_unit`` and
+``u_ord``, linked under the top with every other instance a black box. Each of the two linked
+alone gave its first report in about 75 s, but both together had not given one after 12.9
+minutes (359 s of CPU time, 2.5 GB) and were stopped. With the copies without tie cells, the same
+link gave its first report after 1.7 minutes (46 s of CPU time, 1.2 GB).
+
+The stalled link was then run again with the copies, from the same five speed-script netlists,
+by ``syn/synth.py --build small --reuse --link`` with the five ``--instance`` names. These
+netlists are of the RTL before the wrong-port refusal and the host frame hold, and the
+``u_host`` netlist is the later one with the reset of ``s_axil_bresp``. The run took 3.5
+minutes, including the timing of each instance alone, with a peak of 1.6 GB. The linked part holds
+520,322 cells and meets the clock by 1,046.4 ps, on a path inside dzh_risk.
+
+.. list-table:: Crossings of the small build, earlier RTL, slow corner, before placement
+   :header-rows: 1
+   :widths: 26 10 8 56
+
+   * - Crossing
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - dzh_trig to dzh_risk
+     - 1,073.2
+     - 39
+     - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
+   * - dzh_risk to dzh_ord
+     - 1,819.5
+     - 24
+     - ``risk.order`` flop in dzh_risk to ``tx_frames`` in dzh_ord
+   * - dzh_ord to dzh_risk
+     - 1,837.7
+     - 26
+     - a flop in dzh_ord to ``u_check.u_session.start_q1`` (``risk.tx_start``) in dzh_risk
+   * - dzh_risk through dzh_ord back to dzh_risk
+     - 2,125.3
+     - 21
+     - ``risk.order`` flop in dzh_risk through dzh_ord to ``u_check.u_session.start_q1``
+   * - dzh_host to dzh_ord
+     - 1,794.3
+     - 28
+     - ``u_txi.read_ptr`` in dzh_host to ``txi_discards`` in dzh_ord
+   * - dzh_ord to dzh_host, and dzh_host through dzh_ord back to dzh_host
+     - 2,465.7
+     - 14
+     - ``u_txi.read_ptr`` in dzh_host through dzh_ord to ``u_txi.count``
+   * - Every other pair
+     - 2,470.7 or more
+     - 12 or fewer
+     - CSR and table buses, timestamps
+
+The round trip from dzh_risk through dzh_ord takes in every path from ``risk.order`` through
+dzh_ord to ``risk.tx_start``, so that loop meets the clock by 2,125.3 ps on the small build. Its
+worst path starts at an order flop that also drives ``hostq.reject``, under which name the
+timing report lists it. The dzh_trig to dzh_risk crossing is the path that limits dzh_risk when it is
+timed alone (550.1 ps). With the real launch flop in dzh_trig in place of the 620.6 ps input
+delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, book, ports) into
+the linked instances are not timed.
+
+A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
+tried. The rows of the unit table add up to 1,966,539 cells in 34 instances. ``make synth-risk``
+held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
+a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
+67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6
+hours, and more because the speed script grows faster than the gate count. Timing the whole
+design from the instance netlists needs far less. The small link above peaked at 1.6 GB for
+520,322 cells, which gives about 6 GB for the whole large build.
+
+The following were not run:
+
+* ``make synth-ord`` on the current RTL, so the crossings between dzh_ord and dzh_risk of the
+  large build, among them the loop from ``risk.order`` through dzh_ord to ``risk.tx_start``, are
+  timed only on the small build of the earlier RTL.
+* ``make synth`` on the whole large build, and any link that includes the feed, book, port or
+  host instances of the large build.
 
 Host TX buffers
 ~~~~~~~~~~~~~~~
@@ -545,6 +667,10 @@ time was three to four times the CPU time.
      - 201
      - 642
      - 355
+
+On the large build, ``make synth-risk`` on the current RTL (268,953 gates into ABC) took 86.9
+minutes, 67.5 of them in ABC, and 3,885 s of CPU time, with a peak of 1,356 MB, at a load average
+of 13 to 16.
 
 The speed-script run of ``g_port_0_u_parser`` (26,312 gates into ABC) was stopped after 18
 minutes of wall time in ABC. The fast mapping of the remaining twelve instances took 78 to 498 s each

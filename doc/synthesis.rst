@@ -367,41 +367,173 @@ Host TX buffers
 ~~~~~~~~~~~~~~~
 
 Every port of dzh_ord holds two host TX buffers of 256 bytes, kept as even and odd 64-bit words
-in two ``dzh_ram_1r1w`` banks of 32 words, so the large build has twelve 2,048-bit flop arrays
-(24,576 flops) and the small build six (12,288 flops). The RTL keeps these flops.
+in two ``dzh_ram_1r1w`` banks of 32 words. The large build therefore has twelve 2,048-bit flop
+arrays (24,576 flops) and the small build six (12,288 flops). The RTL keeps these flops.
 
-.. list-table:: Host TX buffer storage
+A single-port RAM form of the same storage was written and synthesized as a trial, apart from the
+RTL, to size the alternative. It keeps the twelve buffers in one ``dzh_ram_sp`` of 48 rows of 512
+bits, which the wrapper builds from two ``fakeram7_64x256`` macros side by side, so one access
+moves four 16-byte beats. A gather register collects the eight host words of a row, and the row
+is written in the cycle after its last word, ahead of any read. Each port has four staging rows of
+512 flops, filled in the order its frames will be sent. A row is read as soon as it has been
+written, from the older buffer first, and from the other buffer only once the older one has been
+granted and wholly read. The rows of a buffer that txi discards or risk refuses are therefore the
+newest ones in the staging rows and are dropped from there. Of the ports with a free staging row
+and a row to read, the one with the fewest beats staged is served. Read data is taken into the
+staging row in the cycle after the read, because a write in the following cycle changes the macro
+output. A port takes its beats from its staging rows and can start a host frame once the first
+row of the frame is staged.
+
+Access rate
+^^^^^^^^^^^
+
+A single-port macro makes one access per cycle. The table gives the accesses needed while every
+port of the large build sends host frames back to back.
+
+.. list-table:: Accesses per cycle, six ports
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 60 20 20
+
+   * - Case
+     - 25G
+     - 10G
+   * - Beats taken by one port
+     - 0.61 (20 in 33 cycles)
+     - 0.24 (8 in 33 cycles)
+   * - Reads, rows of two beats (one ``fakeram7_256x256``)
+     - 1.82
+     - 0.73
+   * - Reads, rows of four beats, long frames
+     - 0.91
+     - 0.36
+   * - Reads, rows of four beats, frames of 129 bytes
+     - 1.09
+     - 0.44
+   * - Reads, rows of four beats, frames of 65 bytes
+     - 1.21
+     - 0.48
+   * - Writes, rows of four beats
+     - 0.125
+     - 0.125
+
+Rows of two beats cannot serve six ports at 25G even without writes. With rows of four beats the
+long frames fit, but a frame that ends just past a row boundary needs one more read for a few
+bytes, and at 25G that takes the need above one access per cycle while all six ports send. Such a
+burst lasts only as long as the frames already stored, because the injection stream brings at most
+one 8-byte word per cycle for all ports together. Over time the host frames of all ports therefore
+need about 0.24 accesses per cycle with 256-byte frames, and one read and one write for every two
+stream beats with one-word frames, which is exactly one access per cycle. The staging rows carry
+the ports through the burst.
+
+Results
+^^^^^^^
+
+Each storage was synthesized as its own top level with the settings of ``syn/synth.py`` (Yosys
+with ``read_slang`` and ``SYNTHESIS`` defined, the ABC speed script and the constraints of the
+unit runs) and timed with OpenSTA at the slow corner. Its ports therefore carry the assumed
+input and output delays of 620.6 ps, while in dzh_ord the buffer state inputs come from txi flops.
+
+.. list-table:: Host TX buffer storage alone, large build, slow corner, before placement
+   :header-rows: 1
+   :widths: 26 10 9 11 9 7 28
 
    * - Storage
+     - Cells
      - Flops
      - Area (um\ :sup:`2`)
-     - Source
-   * - Flops, small build
-     - 12,288
-     - 4,479
-     - Flops driving ``u_host_buf.mem`` in the ``u_ord`` netlist of ``syn/synth.py --build
-       small`` (199,223 cells, 27,511.8 um\ :sup:`2`, 952.8 ps), at the Liberty area of
-       ``DFFHQx4_ASAP7_75t_R`` (0.3645 um\ :sup:`2`). The read multiplexers are not counted.
-   * - Flops, large build
-     - 24,576
-     - 8,958
-     - The same count and cell area for six ports.
-   * - One ``dzh_ram_sp`` for every buffer
-     - not built
-     - 1,517 or 2,752
-     - Liberty area of the macro that the wrapper would choose, ``fakeram7_64x256`` for the
-       48 rows of 256 bits of the small build and ``fakeram7_256x256`` for the 96 rows of the
-       large build. No synthesis or test was run.
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - Flops, as in the RTL
+     - 134,092
+     - 25,344
+     - 18,634.8
+     - 2,093.1
+     - 9
+     - ``write_addr`` input to a buffer flop
+   * - RAM, four staging rows, rows read as written
+     - 72,809
+     - 13,223
+     - 12,911.9
+     - 1,201.1
+     - 26
+     - ``head_buf`` input to the macro address
+   * - RAM, four staging rows, rows read once the buffer is ready to send
+     - 71,717
+     - 13,090
+     - 12,755.9
+     - 1,318.3
+     - 26
+     - ``head_buf`` input to the macro address
+   * - RAM, three staging rows, rows read once the buffer is ready to send
+     - 47,320
+     - 9,982
+     - 10,065.1
+     - 1,476.6
+     - 22
+     - ``buf_ready`` input to the macro address
 
-The single RAM was not built because one access per cycle cannot feed the ports. A port takes
-a 16-byte beat in 20 of every 33 cycles at 25G and 8 of 33 at 10G. With 256-bit rows of two
-beats, six ports at 25G need 1.82 reads per cycle and six at 10G need 0.73, and every four host
-words add one write, while a host frame that runs out of beats on the line is a gap inside the
-frame. Rows of four beats, two macros side by side, still need 0.91 reads per cycle at 25G before
-the writes. Rows of six beats would fit, but a port must then stage two rows, 9,216 flops over the
-six ports of the large build.
+The cells of the RAM forms include the two macros, and their area includes the 3,034.8 um\ :sup:`2`
+of the macros at their Liberty area. The flops of the flop form include the 768 read data flops of
+the banks. Because the flop cell has no enable, every buffer flop of the flop form has its own
+hold multiplexer, and that logic and the read multiplexers make up the area outside the flops.
+
+The rates were checked in a testbench that joins the storage to six copies of the start and beat
+logic of the port for host frames, each feeding ``dzh_pcs_tx_enc`` and ``dzh_pcs_tx_gbx`` of the
+RTL at 25G or 10G, and to a model of txi that writes one word per cycle after a header beat. It
+compares every word sent with the word written, counts the beats that a port needed and did not
+have, and counts the underruns of pcs_tx. The traffic was fixed frame lengths of 1 to 256 bytes,
+random lengths, ports in turn and at random, all six ports or the two order ports held and then
+released together with both buffers full, session frames granted after 2 to 20 cycles or refused,
+and frames discarded when stored. The txi and port logic of the testbench are models, and neither
+form was run in the unit or top-level testbenches.
+
+.. list-table:: Rate check, 6,000 to 30,000 cycles per run
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Storage
+     - Runs
+     - Result
+   * - Flops, as in the RTL
+     - 216
+     - Every beat in time and every word correct. These runs give the reference start cycles.
+   * - RAM, four staging rows, rows read as written
+     - 728
+     - Every beat in time and every word correct at both rates. Over 120 runs with session frames,
+       refusals and discards (108,323 frames) 113 frames started 1 to 3 cycles later than with
+       flops and every other frame in the same cycle. The one case traced was a frame behind an
+       older frame of its port that risk refused, because the rows of a frame are read only once
+       the older frame has been granted and wholly read, or freed.
+   * - RAM, four staging rows, rows read once the buffer is ready to send
+     - 496
+     - Every beat in time and every word correct, but a frame that becomes ready on an idle port
+       starts 2 cycles later than with flops, while its first row is read.
+   * - RAM, three staging rows, either read rule
+     - 1,104
+     - One beat missing in the 7 runs with frames of 129, 130 and 131 bytes in which all six ports
+       start together at 25G with both buffers full. Every other run passed.
+
+Choice
+^^^^^^
+
+The RAM form with four staging rows, reading each row as soon as it is written, is the smaller
+storage. It takes 12,911.9 um\ :sup:`2` against 18,634.8 um\ :sup:`2` for the flops, 31 % less,
+and meets the clock by 1,201.1 ps, well above the 300 ps margin. In the testbench it sustained
+host frames on all six ports at once at 25G and at 10G without a gap inside any frame, so a host
+frame delays an order by no more than its own time on the line, as with the flops. If the figures
+of the storage alone carry over, dzh_ord (63,296 um\ :sup:`2`) shrinks by about
+5,700 um\ :sup:`2`. The RAM form is therefore the better storage, but the RTL still holds the
+flops, and the change is listed among the known issues of this release.
+
+Adopting it changes txi and the port. txi must give the store the end of each frame, the state
+of each buffer and a pulse for every discarded or refused buffer, which can come for both buffers
+of a port in the same cycle. The port must take its beats from the staging rows and start a host
+frame only once its first row is staged. The host beat then passes a 16-to-1 multiplexer of
+the staging rows before the field patch and ``tx_beat``, a path that was not timed in dzh_ord.
+The form with three staging rows that was synthesized is 2,846.8 um\ :sup:`2` smaller, but three
+rows are not enough for the burst of 129-byte frames above. The small build was not synthesized in
+either form.
 
 Layout
 ------

@@ -25,6 +25,10 @@ module dzh_axis_source
   bit          taken;
   longint      taken_count;
 
+  // beats handed to send() against handshakes at the rising edge
+  longint      beats_issued;
+  longint      beats_accepted;
+
   initial begin
     tvalid = 0;
     tdata = '0;
@@ -33,6 +37,8 @@ module dzh_axis_source
     hurry = 0;
     taken = 0;
     taken_count = 0;
+    beats_issued = 0;
+    beats_accepted = 0;
   end
 
   // tready is sampled between edges, where it is settled
@@ -67,6 +73,17 @@ module dzh_axis_source
     end
   end
 
+  // This count samples at the edge where the DUT takes a beat, and pending is popped from the
+  // falling-edge sample, so a beat popped without a handshake leaves the two counts apart.
+  always @(posedge clk) if (tvalid === 1'b1 && tready === 1'b1) beats_accepted++;
+
+  function automatic int unsigned differences();
+    $display("txi beats issued %0d, accepted by the DUT %0d", beats_issued, beats_accepted);
+    if (beats_issued != beats_accepted)
+      tb_error($sformatf("txi: %0d beats issued, %0d accepted", beats_issued, beats_accepted));
+    return 32'(beats_issued != beats_accepted);
+  endfunction
+
   // one record, bytes little-endian within each beat
   task automatic send(input bytes_t record, input bit now = 0);
     int beats = (record.size() + AXIS_KW - 1) / AXIS_KW;
@@ -86,6 +103,7 @@ module dzh_axis_source
       end
       beat.last = b == beats - 1;
       pending.push_back(beat);
+      beats_issued++;
     end
     hurry = now;
 

@@ -29,6 +29,11 @@ module dzh_serdes_rx_bfm
   realtime         period;
   tb_frame         ended;
 
+  // words handed to the port, for the check at the sampling edge
+  logic   [SERDES_W-1:0] driven_words [$];
+  realtime               driven_times [$];
+  bit                    driving;
+
   initial begin
     clk = 0;
     rst = 1;
@@ -253,6 +258,9 @@ module dzh_serdes_rx_bfm
     if (rx_error_words[PORT] > 0 && $urandom_range(rx_error_words[PORT] - 1) == 0)
       out[$urandom_range(width-1)] ^= 1'b1;
     word <= out;
+    driven_words.push_back(out);
+    driven_times.push_back($realtime);
+    rx_words_generated[PORT]++;
     gearbox >>= width;
     gearbox_bits -= width;
 
@@ -281,6 +289,28 @@ module dzh_serdes_rx_bfm
         owner.sof_late += CORE_PERIOD;
     end
     for (int i = 0; i < sof_bits.size(); i++) sof_bits[i] -= width;
+  end
+
+  // A word generated at one edge is due at the next, where the port samples it. Both blocks run
+  // at the same edge in either order, so a word counts as due only if it was generated earlier.
+  always @(posedge clk) begin
+    automatic int due = 0;
+    logic [SERDES_W-1:0] expected;
+    while (driven_times.size() != 0 && driven_times[0] < $realtime) begin
+      expected = driven_words.pop_front();
+      void'(driven_times.pop_front());
+      due++;
+    end
+    if (due == 1 && word === expected) begin
+      rx_words_driven[PORT]++;
+      driving = 1;
+    end else if (due != 0 || driving) begin
+      rx_word_errors[PORT]++;
+      if (rx_word_errors[PORT] <= 5)
+        tb_error($sformatf("port %0d: %0d words due at this rx_clk edge, sampled %h, last due %h",
+                           PORT, due, word, expected));
+    end
+    rx_words_waiting[PORT] = driven_times.size();
   end
 
 endmodule

@@ -722,6 +722,18 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
   if (u_axil.timeouts > 0)
     tb_error($sformatf("%0d AXI4-Lite handshakes timed out", u_axil.timeouts));
 
+  // stream and line drives
+  void'(u_txi.differences());
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    $display("port %0d words generated %0d, sampled by the DUT %0d, %0d waiting", p,
+             rx_words_generated[p], rx_words_driven[p], rx_words_waiting[p]);
+    if (rx_word_errors[p] != 0 || rx_words_waiting[p] > 1 ||
+        rx_words_generated[p] != rx_words_driven[p] + rx_words_waiting[p])
+      tb_error($sformatf("port %0d: %0d words generated, %0d sampled, %0d waiting, %0d edges wrong",
+                         p, rx_words_generated[p], rx_words_driven[p], rx_words_waiting[p],
+                         rx_word_errors[p]));
+  end
+
   pcap_close_all();
   command = {"python3 ", root_dir, "/dv/scripts/check_tx.py"};
   for (int p = NUM_FEED_PORTS; p < NUM_PORTS; p++)

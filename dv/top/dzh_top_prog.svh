@@ -250,7 +250,7 @@ endtask
 // reset, table sweeps and RX lock before every test
 task automatic start_up();
   model = new();
-  core_rst = 1;
+  core_rst <= 1;
   for (int p = 0; p < NUM_PORTS; p++) rx_rst_cycles[p] = 16;
   repeat (32) @(posedge core_clk);
   core_rst <= 0;

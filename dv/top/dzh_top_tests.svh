@@ -137,7 +137,7 @@ task automatic test_reg_sweep();
   finish_counters = 0;
   finish_log = 0;
   model = new();
-  core_rst = 1;
+  core_rst <= 1;
   for (int p = 0; p < NUM_PORTS; p++) rx_rst_cycles[p] = 16;
   repeat (32) @(posedge core_clk);
   core_rst <= 0;

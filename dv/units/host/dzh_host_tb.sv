@@ -201,7 +201,9 @@ module dzh_host_tb;
       .rresp  (s_axil_rresp)
   );
 
-  dzh_axis_src_bfm u_txi_src (
+  dzh_axis_src_bfm #(
+      .NAME("txi")
+  ) u_txi_src (
       .clk   (clk),
       .tvalid(s_axis_txi_tvalid),
       .tready(s_axis_txi_tready),
@@ -235,7 +237,9 @@ module dzh_host_tb;
       .tlast (u_hostq.txi_beat.tlast)
   );
 
-  dzh_axis_src_bfm u_log_src (
+  dzh_axis_src_bfm #(
+      .NAME("log")
+  ) u_log_src (
       .clk   (clk),
       .tvalid(log_valid),
       .tready(1'b1),
@@ -628,6 +632,9 @@ module dzh_host_tb;
     end
     if (tbl_taken < tbl_expected || tbl_taken > tbl_expected + tbl_unsure) begin
       fail("table requests taken differ from the commands accepted");
+    end
+    if (u_txi_src.differences() + u_log_src.differences() != 0) begin
+      fail("stream beats taken differ from the beats sent");
     end
   endtask
 

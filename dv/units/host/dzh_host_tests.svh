@@ -1156,8 +1156,8 @@ task automatic reset_bfms();
   u_axil.arvalid = 1'b0;
   u_axil.bready = 1'b0;
   u_axil.rready = 1'b0;
-  u_txi_src.tvalid = 1'b0;
-  u_log_src.tvalid = 1'b0;
+  u_txi_src.restart();
+  u_log_src.restart();
 endtask
 
 task automatic first_cycle_access();

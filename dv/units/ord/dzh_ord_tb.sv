@@ -950,11 +950,15 @@ module dzh_ord_tb;
     return o;
   endfunction
 
+  // A directed order holds lane 0 in its cycle, so a generated order there would overwrite it.
+  bit directed_lane;
+
   always @(posedge clk) begin
     if (rst) begin
       u_risk.order <= '0;
     end else begin
       u_risk.order <= '0;
+      directed_lane = 0;
       if (directed.size() != 0) begin
         order_c o;
         o = directed.pop_front();
@@ -963,6 +967,7 @@ module dzh_ord_tb;
         sessions[o.session].accepted++;
         log_outstanding++;
         u_risk.order[0] <= risk_order(o);
+        directed_lane = 1;
       end
       if (generating && next_order_id < order_count && $urandom_range(
               0, 99
@@ -976,6 +981,7 @@ module dzh_ord_tb;
           order_c o;
           session_c ss;
           if (idle_only ? l != single_lane : $urandom_range(0, RISK_LANES - 1) >= lanes) continue;
+          if (l == 0 && directed_lane) continue;
           s  = $urandom_range(0, NUM_SESSIONS - 1);
           ss = sessions[s];
           if (!ss.enable || ss.tmpl[ss.active].size() == 0) continue;
@@ -1179,6 +1185,14 @@ module dzh_ord_tb;
   int           port_refused_expected;
   int           other_port_rate;
 
+  // beats queued against handshakes at the rising edge, and beats dropped by a reset
+  longint       txi_issued;
+  longint       txi_accepted;
+  longint       txi_dropped;
+
+  always @(posedge clk)
+    if (!rst && u_hostq.txi_beat.tvalid === 1'b1 && u_hostq.txi_ready === 1'b1) txi_accepted++;
+
   always @(posedge clk) begin
     if (rst) begin
       u_hostq.txi_beat <= '0;
@@ -1223,6 +1237,7 @@ module dzh_ord_tb;
     header[31:24] = 8'(h.ip_ofs);
     header[39:32] = 8'(h.tcp_ofs);
     txi_data.push_back(header);
+    txi_issued++;
     txi_keep.push_back(8'hff);
     txi_last.push_back(h.frame.size() == 0);
     txi_owner.push_back(null);
@@ -1236,6 +1251,7 @@ module dzh_ord_tb;
         keep[k] = 1'b1;
       end
       txi_data.push_back(data);
+      txi_issued++;
       txi_keep.push_back(keep);
       txi_last.push_back(i + 8 >= h.frame.size());
       txi_owner.push_back((i + 8 >= h.frame.size() && valid_frame) ? h : null);
@@ -2430,6 +2446,7 @@ module dzh_ord_tb;
       last_host_seq[p] = 0;
     end
     host_frames = {};
+    txi_dropped += txi_data.size();
     txi_data = {};
     txi_keep = {};
     txi_last = {};
@@ -2676,6 +2693,10 @@ module dzh_ord_tb;
              status_count[TXS_ABORTED], status_count[TXS_UNCONFIRMED]);
     $display("orders %0d sent %0d logged %0d host frames %0d", next_order_id, sent_orders,
              logged_orders, host_frames.size());
+    $display("txi beats issued %0d, accepted %0d, dropped at a reset %0d, still queued %0d",
+             txi_issued, txi_accepted, txi_dropped, txi_data.size());
+    if (txi_issued != txi_accepted + txi_dropped + txi_data.size())
+      fail("TX injection beats taken differ from the beats queued");
     errors += u_csr_monitor.differences() + u_tbl_monitor.differences();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -261,6 +261,7 @@ module dzh_serdes_rx_bfm
     driven_words.push_back(out);
     driven_times.push_back($realtime);
     rx_words_generated[PORT]++;
+    rx_words_waiting[PORT] = driven_times.size();
     gearbox >>= width;
     gearbox_bits -= width;
 

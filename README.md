@@ -144,13 +144,15 @@ the synthesis or layout target named.
 | Feed unit at 25G with line B eight packets behind and losses on line A | 2,000 packets (3,907 frames), 62 waits with up to 10 packets held, 31 gaps, 179,179 messages shown once and in order, none dropped | `feed_lag_drain_25g` |
 | Reject flood at 25G on both venues | 19,701 rejects (REJ_TOKENS 13,131, REJ_SESSION_KILL 6,570), about one per cycle, 18 records kept behind a stalled stream, 2,749 read and 16,952 counted lost, every gap reported, probe orders at 21 cycles | `large_reject_flood` |
 | CSR and table requests in the unit testbenches | every request issued taken exactly once, counted by a monitor on each bus | every unit test of `make test` |
+| Stream beats and SerDes words | every TX injection beat issued taken exactly once, every RX word sampled once at the rx_clk edge after it was generated, and every beat of the host and order unit stream sources taken once | every top-level test, `host_*`, `ord_*` |
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
 | Code and cover point coverage over `make test` | 98.3 % of lines and 96.6 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk misses the 300 ps margin by 19.8 ps (see known issues) | `make synth-<unit>` |
+| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
+| Crossing from dzh_trig to dzh_risk, large build, linked netlists | 677.1 ps, and 593.2 ps between the flops of dzh_risk | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit` |
 | Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
@@ -179,9 +181,9 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | Worst slack 280.2 ps before placement (`make synth-risk`, 338,210 cells, 41 levels from a copied decision field on `dec.copy` to `u_check.item_s1`), 19.8 ps short of the 300 ps margin. Before the decision fields were registered in four copies in dzh_trig it was 33.5 ps. This is the best figure of any RTL so far, and three attempts have not reached the margin. |
+| dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (`doc/synthesis.rst`, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
 | dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. One RAM wrapper for the twelve host TX buffers would take a 2,752 um2 macro in place of about 8,958 um2 of flops in the large build, but one single-port access per cycle cannot feed six ports at line rate, so the flops stay (`doc/synthesis.rst`, Host TX buffers; Liberty areas, not synthesized). |
-| Whole design not timed | `make synth` has not been run on the whole large build with the instance netlists linked under the top, so paths that cross units are not timed. A link of the small build's trig, risk, ord, host and ts netlists (`syn/synth.py --build small --reuse --link`) had not written its first report after 20 minutes of OpenSTA and was stopped. |
+| Whole design not timed | `make synth` has not been run on the whole large build. Links now read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. Partial links: the large build's dzh_trig and dzh_risk (crossing 677.1 ps, 2.0 minutes, 1.3 GB), and the small build of the RTL before the wrong-port refusal with trig, risk, ord, host and ts (every crossing 1,073.2 ps or more, the loop from `risk.order` through dzh_ord to `risk.tx_start` 2,125.3 ps, 3.5 minutes, 1.6 GB). Feed, book, port and host crossings of the large build are not timed. A flat run would need about 10 GB and at least 6.6 hours of ABC and was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
@@ -190,7 +192,9 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
 | RX timestamps in long runs | `large25_latency_f10o25`, `large25_latency_f25o10`, `large25_backlog_f25o10_1000` and `large_latency_10g` of `make test-long` each see one or two RX timestamps, out of thousands, one core cycle later than the model predicts with the RX clocks offset by ppm. `large25_backlog_f25o10_1000` fails the same way, at the same order, on the tree before this release's changes, so none of them is new. Whether the model's crossing cycle or the timestamp capture is wrong has not been diagnosed (`dv/lists/top_25g.known`, `dv/lists/top_large.known`). |
 | Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add, and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
+| Host TX buffers in flops | The twelve host TX buffers of dzh_ord are flops. Synthesized alone they take 18,634.8 um2 (134,092 cells), while a single-port RAM form with four staging rows per port, written and synthesized apart from the RTL, takes 12,911.9 um2 (72,809 cells with two fakeram7_64x256), meets the clock by 1,201.1 ps and kept six ports supplied at 25G in its own testbench. It has not been built into dzh_ord (`doc/synthesis.rst`, Host TX buffers). |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin, but none has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check and the order ports of dzh_ord have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
-| Testbench drives | Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, so two drives of one signal from different lines in one time step can land in the wrong order. The CSR and table drives of the unit testbenches use clocking blocks or blocking assignments at the falling edge, and the data drives of the unit testbenches and the top-level BFMs other than the AXI4-Lite BFM have not been checked for it. |
+| Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 68.5 minutes to the end of `make test` alone, against an aim of 60 minutes for the whole run, on a machine whose other cores were busy. The whole two-core run has not been timed on a quiet machine. |
 | Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts, dzh_mac_rx and dzh_parse, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

@@ -26,8 +26,10 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-O2",
-    "-CFLAGS", "-O1",
 ]
+# Code that runs once (constructors, reset values, coverage setup) goes into the __Slow files,
+# which are compiled at -O0 because optimizing them costs build time and saves no run time.
+OPT_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 COVERAGE_FLAGS = [
     "--coverage-line",
     "--coverage-user",
@@ -125,6 +127,48 @@ def long_coverage_setup(path):
     return start is not None and number - start > LONG_COVERAGE_SETUP
 
 
+CLASS_LIST = re.compile(r"^(VM_(?:CLASSES|SUPPORT)_(?:FAST|SLOW)) \+= \\$")
+SMALL_FILE = 100000
+GROUP_FILES = 12
+
+
+def class_lists(path):
+    lists = {}
+    current = None
+    for line in path.read_text().splitlines():
+        match = CLASS_LIST.match(line)
+        if match:
+            current = lists.setdefault(match.group(1), [])
+        elif current is not None and line.strip():
+            current.append(line.strip().rstrip("\\").strip())
+        else:
+            current = None
+    return lists
+
+
+def grouped_classes(obj, prefix, long_objects):
+    classes = obj / f"{prefix}_classes.mk"
+    if "VM_PARALLEL_BUILDS = 1" not in classes.read_text():
+        return []
+    lists = class_lists(classes)
+    settings = []
+    for speed in ("FAST", "SLOW"):
+        kept, small = [], []
+        for name in lists.get(f"VM_CLASSES_{speed}", []) + lists.get(f"VM_SUPPORT_{speed}", []):
+            source = obj / f"{name}.cpp"
+            if source.stat().st_size > SMALL_FILE or f"{name}.o" in long_objects:
+                kept.append(name)
+            else:
+                small.append(name)
+        for number, start in enumerate(range(0, len(small), GROUP_FILES)):
+            members = small[start:start + GROUP_FILES]
+            group = f"{prefix}__group_{speed.lower()}_{number}"
+            (obj / f"{group}.cpp").write_text("".join(f'#include "{name}.cpp"\n' for name in members))
+            kept.append(group)
+        settings += [f"VM_CLASSES_{speed}={' '.join(kept)}", f"VM_SUPPORT_{speed}="]
+    return settings
+
+
 def cores():
     return len(os.sched_getaffinity(0))
 
@@ -190,7 +234,7 @@ def build(key, test, out_dir, jobserver, coverage):
             if result.returncode == 0:
                 # Verilator inlines every testbench task into the initial block that calls it, and gcc
                 # takes over ten minutes to optimize such a function, so files holding one build at -O0,
-                # without the precompiled headers made at -O1. The coverage setup of the top-level
+                # without the precompiled headers. The coverage setup of the top-level
                 # testbench is one function of some 25,000 lines that runs once, so it goes the same way.
                 slow = [p.with_suffix(".o").name for p in sorted(obj.glob("*.cpp"))
                         if longest_function(p) > LONG_FUNCTION or long_coverage_setup(p)]
@@ -202,8 +246,12 @@ def build(key, test, out_dir, jobserver, coverage):
                 (obj / "long_functions.mk").write_text("".join(rules))
                 headers = [f"V{test.top}__pch.h.{kind}.gch" for kind in ("fast", "slow")
                            if (obj / f"V{test.top}__pch.h").exists()]
+                # Each compile of a generated file loads the precompiled header of the whole model,
+                # which costs more than compiling most of the small files, so those are compiled
+                # a dozen to a translation unit.
+                groups = grouped_classes(obj, f"V{test.top}", slow)
                 make = ["make", "-C", str(obj), "-f", f"V{test.top}.mk", "-f", "long_functions.mk",
-                        *headers, *slow, "default"]
+                        *OPT_FLAGS, *groups, *headers, *slow, "default"]
                 result = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                         env=build_env(jobserver))
     finally:

@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into dv/mutants.tsv and run each against its test on a copy."""
 import argparse
 import concurrent.futures
+import json
 import os
 import pathlib
 import re
@@ -10,6 +11,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv/mutants.tsv"
 UNITS = ["pcs_rx", "mac_rx", "parse", "feed", "book", "trig", "risk", "ord", "pcs_tx", "host", "ts"]
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "reason"]
@@ -180,6 +184,21 @@ def cache_env():
     return env
 
 
+def built_by_make_test(names):
+    digest = run_tests.source_digest()
+    tests = {t.name: t for t in run_tests.read_lists(sorted((ROOT / "dv/lists").glob("*.tests")))}
+    current = set()
+    for name in names:
+        result = ROOT / "build/tests/run" / name / "result.json"
+        if name not in tests or not result.exists():
+            continue
+        key = tests[name].key(True)
+        data = json.loads(result.read_text())
+        if data.get("sources") == digest and data.get("build") == key and (ROOT / "build/tests" / key / "sim").exists():
+            current.add(name)
+    return current
+
+
 def run_one(row, out_dir, timeout):
     work = out_dir / f"m{row['id']}"
     if work.exists():
@@ -215,10 +234,15 @@ def run(args):
     out_dir.mkdir(parents=True, exist_ok=True)
 
     # The clean testbenches are built first, into the compiler cache, so that each copy compiles
-    # only the files its changed line altered. They are the coverage builds of make test, whose
-    # objects are in the cache already when make test ran before. A clean tree that fails to build
-    # is reported, and its mutants still run and fail on their own.
+    # only the files its changed line altered. They are the coverage builds of make test, so a
+    # testbench that make test built from the current sources is in the cache already and is not
+    # built again. A clean tree that fails to build is reported, and its mutants still run and
+    # fail on their own.
     tests = sorted({r["test"] for r in rows})
+    reused = built_by_make_test(tests)
+    if reused:
+        print(f"clean testbenches of {len(reused)} of {len(tests)} mutant tests taken from make test", flush=True)
+    tests = [t for t in tests if t not in reused]
     if tests:
         clean = subprocess.run([sys.executable, "scripts/run_tests.py", "--coverage", "--build-only",
                                 "--only", *tests, "--jobs", str(args.jobs), "--out", "build/mutant_clean"],

@@ -9,7 +9,7 @@ CC_MODEL    ?= cc
 TESTS       ?=
 JOBS        ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long coverage elab formal model mutants clean
+.PHONY: all lint lint-verilator lint-slang regs regs-check test test-long coverage elab $(addprefix elab-,$(BUILDS)) formal model mutants clean
 
 all: lint test elab
 
@@ -47,16 +47,17 @@ coverage:
 	$(PYTHON) scripts/coverage.py
 
 # The RAM wrappers map large arrays to the fakeram macros under SYNTHESIS, which read_slang
-# defines, so the macros are declared as black boxes.
-elab:
+# defines, so the macros are declared as black boxes. The builds elaborate as separate goals so
+# that make -j runs them side by side.
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in $(BUILDS); do \
-	  echo "yosys read_slang, $$b build"; \
-	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$$b.log \
-	    -p "read_slang syn/fakeram_blackbox.sv -f rtl/dzh_t2t_$$b.f --top dzh_t2t; script syn/elab.ys" >/dev/null || \
-	    { grep -E "ERROR|Warning" $(BUILD_DIR)/elab/$$b.log | head -40; exit 1; }; \
-	  if grep -q "Warning" $(BUILD_DIR)/elab/$$b.log; then grep "Warning" $(BUILD_DIR)/elab/$$b.log | head -40; exit 1; fi; \
-	done
+	@echo "yosys read_slang, $* build"
+	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+	  -p "read_slang syn/fakeram_blackbox.sv -f rtl/dzh_t2t_$*.f --top dzh_t2t; script syn/elab.ys" >/dev/null || \
+	  { grep -E "ERROR|Warning" $(BUILD_DIR)/elab/$*.log | head -40; exit 1; }
+	@if grep -q "Warning" $(BUILD_DIR)/elab/$*.log; then grep "Warning" $(BUILD_DIR)/elab/$*.log | head -40; exit 1; fi
 
 # proofs run two at a time unless JOBS is given
 formal:

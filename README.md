@@ -52,15 +52,17 @@ and tshark. `.ci/run` installs the packages and runs the same targets as CI.
 | `make gate` | Gate-level runs of the small build (outside CI) |
 | `make regs` | Regenerates the register package, the C header and the register tables |
 
-`.ci/run` runs `make lint` and `make elab` side by side, then `make test`, `make coverage`,
-`make formal` and `make mutants`. Each target uses one job per core that the run is given (`nproc`,
-which follows `taskset`), and the Verilator runs, C++ compiles and simulations of `make test` share
-those jobs. The testbench C++ is compiled through ccache, with its cache in `build/ccache`, and a
-mutant recompiles only the files that its changed line alters. On a clean clone with an empty HOME,
-`taskset -c 0,1 bash .ci/run` took 68.5 minutes and 121 CPU-minutes up to the end of `make test`,
-while unrelated jobs kept the other six cores of the machine busy. On two cores the whole run
-therefore takes longer than the 60 minutes aimed at, and that aim is a known issue. The run before
-these changes took 34 minutes on 8 cores with 8 jobs.
+`.ci/run` installs its packages while the Verilator and slang lint and the elaboration of both
+builds run, then runs the register check, `make test`, `make coverage` beside `make formal`, and
+`make mutants`, and prints the wall and CPU time of each. Each target uses one job per core that
+the run is given (`nproc`, which follows `taskset`), and the Verilator runs, C++ compiles and
+simulations of `make test` share those jobs. Generated code that runs once is compiled at -O0, and
+the small generated files are compiled a dozen to a translation unit. The testbench C++ is compiled
+through ccache, with its cache in `build/ccache`, and each mutant starts from the testbench that
+`make test` built and recompiles only the files its changed line alters. On a clean clone with an
+empty HOME, `taskset -c 0,1 bash .ci/run` took 73.5 minutes and 133 CPU-minutes, of which
+`make test` took 60.4 minutes, while unrelated jobs loaded the other six cores. The 60-minute aim
+on two cores is therefore not met (see known issues).
 
 ## Features
 
@@ -196,5 +198,5 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin, but none has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check and the order ports of dzh_ord have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
-| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 68.5 minutes to the end of `make test` alone, against an aim of 60 minutes for the whole run, on a machine whose other cores were busy. The whole two-core run has not been timed on a quiet machine. |
+| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. |
 | Not run | The Verilator gate-level run of `top_main_path` on the synthesized netlist (its build needs about 10 GB and was stopped on the shared machine), the layout of every unit but dzh_ts, dzh_mac_rx and dzh_parse, and `make synth-risk` and `make synth-ord` on this release's RTL (the risk reservation stage gained one flop and a compare). |

@@ -144,6 +144,18 @@ The order unit testbench and the shared CSR tasks drive the buses through a cloc
 Verilator 5.052 commits the nonblocking assignments of an inlined task in source order, and a plain
 nonblocking drive lost the second of two writes issued from one line in consecutive cycles.
 
+Stream beat and line word counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level TX injection source, the host unit's stream sources and the order unit's TX
+injection count the beats they issue against the beats the DUT takes (tvalid and tready high at a
+rising edge). Every SerDes RX BFM keeps the words it generates and checks at each rising edge of
+its rx_clk that exactly one word is due and that rx_word carries it. A difference fails the test at
+its end. The host testbench counts apart the one beat that a reset may abandon, and the order unit
+testbench counts apart the injection beats that a reset clears from its queue. The data drives of
+the top-level BFMs and of the unit testbenches drive each signal from one process, at most once per
+time step, or with blocking writes at the falling edge.
+
 .. include:: verification_top.rst
 
 Murphi models

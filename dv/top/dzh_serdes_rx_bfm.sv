@@ -27,7 +27,35 @@ module dzh_serdes_rx_bfm
   tb_frame         sof_frames   [$];
 
   realtime         period;
-  tb_frame         ended;
+
+  // FIFO entries as the decoder classifies them, by the last bit of each mark
+  localparam int MARK_BYTE = 0;
+  localparam int MARK_START = 1;
+  localparam int MARK_END = 2;
+  localparam int MARK_EVENT = 3;
+  localparam longint CORE_HALF_FS = longint'(CORE_HALF * 1000.0);
+
+  int              mark_bits    [$];
+  int              mark_kinds   [$];
+  tb_frame         mark_frames  [$];
+
+  // entries of the last three words, written at the third rx_clk edge
+  int              entry_bytes  [$];
+  int              entry_head   [$];
+  bit              entry_ends   [$];
+  bit              entry_event  [$];
+  tb_frame         entry_starts [$];
+
+  // reader state after the last entry written
+  longint          written;
+  longint          last_read;
+  bit              last_open;
+  int              last_bytes;
+  longint          read_done    [$];
+  longint          read_count;
+  longint          gray_count;
+  longint          gray_edge;
+  longint          gray_sync    [2];
 
   initial begin
     clk = 0;
@@ -41,6 +69,14 @@ module dzh_serdes_rx_bfm
     deficit = 0;
     frame = null;
     rx_ipg[PORT] = 12;
+    written = 0;
+    last_read = -1;
+    last_open = 0;
+    last_bytes = 0;
+    read_count = 0;
+    gray_count = 0;
+    gray_edge = -1;
+    gray_sync = '{0, 0};
 
     // random phase against core_clk unless a test set one at time zero
     #1;
@@ -63,10 +99,69 @@ module dzh_serdes_rx_bfm
     return bit_pos % word_bits(PORT) == candidate.align_bit;
   endfunction
 
-  // core_clk rises at CORE_HALF + k x CORE_PERIOD, so the first rising edge after a time is known
-  // before the edge has happened
-  function automatic longint core_edge_after(realtime sample);
-    return longint'($floor((sample - CORE_HALF) / CORE_PERIOD)) + 1;
+  // Core edge k rises at CORE_HALF + k x CORE_PERIOD, exact in femtoseconds, so edges are found
+  // in integer time. An edge at the same instant as the sample does not follow it.
+  function automatic longint core_edge_after(longint sample_fs);
+    if (sample_fs < CORE_HALF_FS) return 0;
+    return (sample_fs - CORE_HALF_FS) / (2 * CORE_HALF_FS) + 1;
+  endfunction
+
+  function automatic void add_mark(int kind, int bit_pos, tb_frame owner);
+    mark_kinds.push_back(kind);
+    mark_bits.push_back(bit_pos);
+    mark_frames.push_back(owner);
+  endfunction
+
+  // The entry of the word sampled at edge e is written at edge e + 2, now. Its start beat is
+  // placed by the reader rules: visible two core edges after the first edge past the write, read
+  // no earlier than one cycle after the read before, merged into that read when allowed, and a
+  // start after an end in one entry read one cycle after the end.
+  function automatic void write_entry();
+    longint now_fs = longint'($realtime * 1000.0);
+    longint fill = written - gray_sync[1];
+    longint last_edge;
+
+    if (entry_bytes.size() == 3) begin
+      int bytes = entry_bytes.pop_front();
+      int head = entry_head.pop_front();
+      bit ends = entry_ends.pop_front();
+      bit counted = entry_event.pop_front();
+      tb_frame starts = entry_starts.pop_front();
+      bit empty = bytes == 0 && !ends && !counted && starts == null;
+
+      // an empty entry is deleted at a fill of 6, and any entry is dropped when full
+      if (fill < 8 && !(fill >= 6 && empty)) begin
+        longint visible = core_edge_after(now_fs) + 2;
+        written++;
+        if (last_open && visible <= last_read && starts == null && last_bytes + bytes <= 16) begin
+          last_open = 0;
+        end else begin
+          last_read = (visible > last_read + 1) ? visible : last_read + 1;
+          last_bytes = bytes;
+          if (starts != null && ends) begin
+            last_read++;
+            last_bytes = bytes - head;
+          end
+          if (starts != null) starts.sof_cycle = last_read;
+          last_open = !ends || starts != null;
+        end
+        read_done.push_back(last_read);
+      end
+    end
+
+    // The Gray read pointer moves one entry per cycle at most, and the write side samples it
+    // through two flops, each edge taking the value of the core edges strictly before it.
+    last_edge = core_edge_after(now_fs - 1) - 1;
+    gray_sync[1] = gray_sync[0];
+    while (gray_edge < last_edge) begin
+      gray_edge++;
+      while (read_done.size() > 0 && read_done[0] <= gray_edge) begin
+        void'(read_done.pop_front());
+        read_count++;
+      end
+      if (gray_count < read_count) gray_count++;
+    end
+    gray_sync[0] = gray_count;
   endfunction
 
   function automatic void next_char(output bit ctrl, output byte unsigned value, output int index);
@@ -169,10 +264,12 @@ module dzh_serdes_rx_bfm
     int lanes[$];
     tb_frame owners[$];
     int sof_lanes[$];
+    tb_frame lane_owners[8];
 
     for (int j = 0; j < 8; j++) begin
       tb_frame owner = frame;
       next_char(ctrl[j], value[j], index[j]);
+      lane_owners[j] = owner;
       if (index[j] == -2 && owner != null) begin
         sof_frames.push_back(owner);
         sof_lanes.push_back(j);
@@ -189,6 +286,15 @@ module dzh_serdes_rx_bfm
     foreach (lanes[i]) begin
       byte_frames.push_back(owners[i]);
       byte_bits.push_back(gearbox_bits + 2 + 8 * pbyte[lanes[i]] + 7);
+    end
+
+    // the end mark goes with payload byte n of a terminate in lane n
+    for (int j = 0; j < 8; j++) begin
+      if (lane_owners[j] == null) continue;
+      if (ctrl[j] && value[j] == XC_TERM) add_mark(MARK_END, gearbox_bits + 2 + 8 * j + 7, null);
+      if (ctrl[j]) continue;
+      if (index[j] == -2) add_mark(MARK_START, gearbox_bits + 2 + 8 * pbyte[j] + 7, lane_owners[j]);
+      add_mark(MARK_BYTE, gearbox_bits + 2 + 8 * pbyte[j] + 7, lane_owners[j]);
     end
 
     // x^58 + x^39 + 1 scrambler, payload only
@@ -211,12 +317,14 @@ module dzh_serdes_rx_bfm
       else scrambled[$urandom_range(5)] ^= 1'b1;
       rx_idle_flips[PORT]--;
       rx_idle_flipped[PORT]++;
+      add_mark(MARK_EVENT, gearbox_bits + 65, null);
     end
 
     // a run of invalid sync headers drops lock without forming any control block
     if (rx_bad_headers[PORT] > 0) begin
       rx_bad_headers[PORT]--;
       sync = $urandom_range(1) ? 2'b00 : 2'b11;
+      add_mark(MARK_EVENT, gearbox_bits + 65, null);
     end
 
     block = {190'd0, scrambled, sync};
@@ -228,12 +336,23 @@ module dzh_serdes_rx_bfm
     automatic int width = word_bits(PORT);
     logic [SERDES_W-1:0] out;
 
+    write_entry();
+
     // a frame on the wire when rx_rst rises is abandoned, as by a partner that restarts
     if (rx_rst_cycles[PORT] > 0) begin
       rst <= 1;
       rx_rst_cycles[PORT]--;
       frame = null;
       rx_current[PORT] = null;
+      mark_bits.delete();
+      mark_kinds.delete();
+      mark_frames.delete();
+      foreach (entry_bytes[i]) begin
+        entry_bytes[i] = 0;
+        entry_ends[i] = 0;
+        entry_event[i] = 0;
+        entry_starts[i] = null;
+      end
     end else begin
       rst <= 0;
     end
@@ -247,6 +366,7 @@ module dzh_serdes_rx_bfm
       gearbox_bits--;
       for (int i = 0; i < byte_bits.size(); i++) byte_bits[i]--;
       for (int i = 0; i < sof_bits.size(); i++) sof_bits[i]--;
+      for (int i = 0; i < mark_bits.size(); i++) mark_bits[i]--;
     end
 
     out = SERDES_W'(gearbox & ((256'd1 << width) - 1));
@@ -257,30 +377,48 @@ module dzh_serdes_rx_bfm
     gearbox_bits -= width;
 
     // the word is sampled at the next rx_clk edge
-    ended = null;
     while (byte_bits.size() > 0 && byte_bits[0] < width) begin
       automatic tb_frame owner = byte_frames.pop_front();
       void'(byte_bits.pop_front());
       owner.byte_time.push_back($realtime + period);
-      if (owner.byte_time.size() == owner.data.size()) ended = owner;
     end
     for (int i = 0; i < byte_bits.size(); i++) byte_bits[i] -= width;
 
-    // The start mark leaves the FIFO two core edges after the first core edge past edge e + 2.
-    // At 25G it leaves one cycle later when its word also ends the frame before, which the
-    // reader splits, and one more when the word before it becomes visible at the same core
-    // edge, because an entry that starts a frame is never merged.
     while (sof_bits.size() > 0 && sof_bits[0] < width) begin
       automatic tb_frame owner = sof_frames.pop_front();
-      automatic realtime visible = $realtime + 3.0 * period;
       void'(sof_bits.pop_front());
       owner.sof_time = $realtime + period;
-      owner.sof_late = visible;
-      if (rate_25g[PORT] && ended != null && ended != owner) owner.sof_late += CORE_PERIOD;
-      if (rate_25g[PORT] && core_edge_after(visible - period) == core_edge_after(visible))
-        owner.sof_late += CORE_PERIOD;
     end
     for (int i = 0; i < sof_bits.size(); i++) sof_bits[i] -= width;
+
+    // entry of this word
+    begin
+      automatic int bytes = 0;
+      automatic int head = 0;
+      automatic bit ends = 0;
+      automatic bit counted = 0;
+      automatic tb_frame starts = null;
+      while (mark_bits.size() > 0 && mark_bits[0] < width) begin
+        automatic int kind = mark_kinds.pop_front();
+        automatic tb_frame owner = mark_frames.pop_front();
+        void'(mark_bits.pop_front());
+        case (kind)
+          MARK_BYTE: bytes++;
+          MARK_START: begin
+            starts = owner;
+            head = bytes;
+          end
+          MARK_END: ends = 1;
+          default: counted = 1;
+        endcase
+      end
+      for (int i = 0; i < mark_bits.size(); i++) mark_bits[i] -= width;
+      entry_bytes.push_back(bytes);
+      entry_head.push_back(head);
+      entry_ends.push_back(ends);
+      entry_event.push_back(counted);
+      entry_starts.push_back(starts);
+    end
   end
 
 endmodule

@@ -34,7 +34,6 @@ package dzh_tb_pkg;
     bit      aborted;
     bit      bad_preamble;
     realtime sof_time;
-    realtime sof_late;
     longint  sof_cycle         = -1;
     int      flip_first        = -1;
     int      flip_last         = -1;

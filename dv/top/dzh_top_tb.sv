@@ -221,7 +221,6 @@ module dzh_top_tb;
     if (model != null) model.now = longint'(core_edge);
     while (rx_done.size() > 0) begin
       automatic tb_frame frame = rx_done.pop_front();
-      frame.sof_cycle = edge_after(frame.sof_late) + 2;
       if (!frame.lost && model != null) model.rx_frame(frame);
     end
     if (model != null) model.tick(longint'(core_edge));

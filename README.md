@@ -161,9 +161,10 @@ the synthesis or layout target named.
 | Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's RTL, before the reset of the
-TX scrambler state and of the AXI4-Lite write response, which change no timing. Four of them fail
-one RX timestamp check each (a known issue below) while every latency, order and line-rate check
-passes.
+TX scrambler state and of the AXI4-Lite write response, which change no timing.
+`large25_latency_f25o10`, `large25_latency_f10o25`, `large25_backlog_f25o10_1000` and
+`large_latency_10g` were run again with the testbench's model of the RX FIFO reader, and pass with
+every RX timestamp as predicted and the same latency figures.
 
 | Measure (`make test-long`) | Result | Source |
 |---|---|---|
@@ -192,8 +193,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
-| RX timestamps in long runs | `large25_latency_f10o25`, `large25_latency_f25o10`, `large25_backlog_f25o10_1000` and `large_latency_10g` of `make test-long` each see one or two RX timestamps, out of thousands, one core cycle later than the model predicts with the RX clocks offset by ppm. `large25_backlog_f25o10_1000` fails the same way, at the same order, on the tree before this release's changes, so none of them is new. Whether the model's crossing cycle or the timestamp capture is wrong has not been diagnosed (`dv/lists/top_25g.known`, `dv/lists/top_large.known`). |
-| Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add, and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
+| Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
 | Host TX buffers in flops | The twelve host TX buffers of dzh_ord are flops. Synthesized alone they take 18,634.8 um2 (134,092 cells), while a single-port RAM form with four staging rows per port, written and synthesized apart from the RTL, takes 12,911.9 um2 (72,809 cells with two fakeram7_64x256), meets the clock by 1,201.1 ps and kept six ports supplied at 25G in its own testbench. It has not been built into dzh_ord (`doc/synthesis.rst`, Host TX buffers). |
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin, but none has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check and the order ports of dzh_ord have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |

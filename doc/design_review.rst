@@ -402,6 +402,17 @@ below. Rows 29 and 33 were found by the proofs that the reading asked for.
      - None needed. The test found no fault.
      - ``large_order_ack_reset`` (orders in flight leave whole, the cut ACK is not applied and
        the window rejects after relock follow the last ACK taken)
+   * - 35
+     - Four long runs saw one RX timestamp in thousands one core cycle later than the testbench
+       predicted, on ports at +100 ppm. The stamp was that of the start beat, as specified. The
+       testbench's formula missed a 10G start entry that becomes visible with the entry before it,
+       a 25G FIFO wait that reaches the next start, and a write edge on a core edge to the
+       femtosecond, and the RX PCS latency section said such a wait happened only at 25G.
+     - minor
+     - The latency section states how a wait passes on to later entries at both rates, and the
+       SerDes RX BFM predicts the start beat from a model of the FIFO reader.
+     - ``large25_latency_f25o10``, ``large25_latency_f10o25``, ``large25_backlog_f25o10_1000``,
+       ``large_latency_10g`` (``make test-long``)
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

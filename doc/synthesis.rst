@@ -182,10 +182,10 @@ the cells between the launch and capture points of the worst path.
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 449,194
-     - 63,296
-     - 534.4
-     - 30
+     - 444,613
+     - 62,909
+     - 577.0
+     - 27
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -213,14 +213,13 @@ Area includes the fakeram macros at their Liberty area. The rows of dzh_feed and
 measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's take became one
 bit wide with the read position worked out ahead of it, and dzh_trig after it began to form the
 product of price and quantity and to register the decision's fan-out fields in four copies. The
-dzh_ord row was measured after the start rule and the verdict state carried with each order, but
-before the wrong-port refusal and the host frame hold, so it is not from the current RTL. The rows
+dzh_ord row was measured by ``make synth-ord`` on the current RTL, with the wrong-port refusal and
+the host frame hold, in 45.9 minutes and 2,624 s of CPU time with a peak of 1.6 GB. The rows
 of dzh_parse, dzh_pcs_tx, dzh_book, dzh_host and dzh_ts come from earlier runs of the same RTL.
 The later runs of ``make synth-book``, ``make synth-host`` and ``make synth-ts`` gave worst
 slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the earlier run.
-dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
-``risk.tx_start``. Its loop through dzh_risk is timed whole only in the link of the small build
-under Whole design.
+dzh_ord keeps a combinational path of 27 levels from its ``risk`` inputs back to
+``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
 
 The dzh_risk row was measured by ``make synth-risk`` on the current RTL, after the reservation
 stage gained the flop and compare of REJ_WRONG_PORT. It meets the clock by 154.3 ps, 145.7 ps short
@@ -228,8 +227,6 @@ of the 300 ps margin, on a path from a copied decision field to the first check 
 compare is not on that path. The run before the change gave 280.2 ps over 41 levels on the same
 path, and the RTL before the decision fields were copied in dzh_trig gave 33.5 ps over 45 levels,
 so the mapping of this path moves by more than 100 ps with a small change elsewhere in the unit.
-``make synth-ord`` was not run on the current RTL, because this run of ``make synth-risk`` took
-87 minutes and left no time for it.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7
@@ -251,13 +248,14 @@ takes from 17 minutes (``g_venue_0_u_trig``) to 87 minutes (``u_risk_unit``). Th
 timed by partial links instead.
 
 On the large build, ``syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig
---instance dzh_t2t_u_risk_unit`` linked dzh_trig of venue 0 and dzh_risk under the top with
-every other instance a black box. The dzh_risk netlist is the one of the row above. The dzh_trig
-netlist is from the earlier ``make synth-trig`` of the row above, whose dzh_trig sources are
-unchanged. The register package has since gained only the reject code constants, which dzh_trig
-does not use. The dzh_trig instance of venue 1 is the same RTL with another ``VENUE`` and was not
-linked. dzh_ord was not linked, because it has no netlist of the current RTL. The run took 2.0
-minutes with a peak of 1.3 GB, including the timing of each instance alone.
+--instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` linked dzh_trig of venue 0, dzh_risk and
+dzh_ord under the top with every other instance a black box. The dzh_risk and dzh_ord netlists are
+those of the rows above. The dzh_trig netlist is from the earlier ``make synth-trig`` of the row
+above, whose dzh_trig sources are unchanged. The register package has since gained only the
+reject code constants, which dzh_trig does not use. The dzh_trig instance of venue 1 is the same
+RTL with another ``VENUE`` and was not linked. The linked part holds 845,993 cells, and the run
+took 6.5 minutes with a peak of 2.6 GB, including the timing of each instance alone. An earlier
+link of dzh_trig and dzh_risk alone gave the same figures for those two.
 
 .. list-table:: Crossings of the large build, slow corner, before placement
    :header-rows: 1
@@ -271,11 +269,23 @@ minutes with a peak of 1.3 GB, including the timing of each instance alone.
      - 677.1
      - 43
      - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
-   * - dzh_risk to dzh_trig
+   * - dzh_risk to dzh_ord
+     - 1,585.4
+     - 34
+     - ``risk.order`` flop in dzh_risk to ``g_port[0].u_port.ipid`` in dzh_ord
+   * - dzh_ord to dzh_risk
+     - 1,335.1
+     - 36
+     - a flop in dzh_ord to ``u_check.u_session.start_q1`` (``risk.tx_start``) in dzh_risk
+   * - dzh_risk through dzh_ord back to dzh_risk
+     - 1,675.9
+     - 28
+     - ``risk.order`` flop in dzh_risk through dzh_ord to ``u_check.u_session.start_q1``
+   * - dzh_risk to dzh_trig, dzh_trig to dzh_ord, dzh_ord to dzh_trig
      - no path
      -
      -
-   * - Worst path of the link (401,380 cells)
+   * - Worst path of the link (845,993 cells)
      - 593.2
      - 52
      - ``g_venue[0].u_instr.g_limit_late[1].index_q`` to ``u_check.pending_now``, both in
@@ -284,7 +294,10 @@ minutes with a peak of 1.3 GB, including the timing of each instance alone.
 The path that limits dzh_risk when it is timed alone (154.3 ps) is the dzh_trig to dzh_risk
 crossing. Launched by the ``dec.copy`` flop in dzh_trig, whose clock to output delay is 100.6 ps,
 in place of the 620.6 ps input delay, it meets the clock by 677.1 ps. Between its own flops
-dzh_risk meets the clock by 593.2 ps.
+dzh_risk meets the clock by 593.2 ps. The round trip from dzh_risk through dzh_ord takes in every
+path from ``risk.order`` through dzh_ord to ``risk.tx_start``, so that loop meets the clock by
+1,675.9 ps on the large build. Its worst path starts at an order flop that also drives
+``hostq.reject``, under which name the timing report lists it.
 
 The first partial link, of the small build's ``g_venue_0_u_trig``, ``u_risk_unit``, ``u_ord``,
 ``u_host`` and ``u_ts_unit``, stalled in its first search because of the tie nets described under
@@ -357,9 +370,6 @@ design from the instance netlists needs far less. The small link above peaked at
 
 The following were not run:
 
-* ``make synth-ord`` on the current RTL, so the crossings between dzh_ord and dzh_risk of the
-  large build, among them the loop from ``risk.order`` through dzh_ord to ``risk.tx_start``, are
-  timed only on the small build of the earlier RTL.
 * ``make synth`` on the whole large build, and any link that includes the feed, book, port or
   host instances of the large build.
 

@@ -154,7 +154,7 @@ the synthesis or layout target named.
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
-| Crossing from dzh_trig to dzh_risk, large build, linked netlists | 677.1 ps, and 593.2 ps between the flops of dzh_risk | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit` |
+| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 677.1 ps, risk through ord back to risk 1,675.9 ps, worst path of the link 593.2 ps (inside dzh_risk) | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` after `make synth-trig`, `make synth-risk`, `make synth-ord` |
 | Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
@@ -185,8 +185,8 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (`doc/synthesis.rst`, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
-| dzh_ord size and loop | 449,194 cells (`make synth-ord`), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle, and the loop through dzh_risk is timed only as two halves against assumed port delays. One RAM wrapper for the twelve host TX buffers would take a 2,752 um2 macro in place of about 8,958 um2 of flops in the large build, but one single-port access per cycle cannot feed six ports at line rate, so the flops stay (`doc/synthesis.rst`, Host TX buffers; Liberty areas, not synthesized). |
-| Whole design not timed | `make synth` has not been run on the whole large build. Links now read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. Partial links: the large build's dzh_trig and dzh_risk (crossing 677.1 ps, 2.0 minutes, 1.3 GB), and the small build of the RTL before the wrong-port refusal with trig, risk, ord, host and ts (every crossing 1,073.2 ps or more, the loop from `risk.order` through dzh_ord to `risk.tx_start` 2,125.3 ps, 3.5 minutes, 1.6 GB). Feed, book, port and host crossings of the large build are not timed. A flat run would need about 10 GB and at least 6.6 hours of ABC and was not tried. |
+| dzh_ord size | 444,613 cells (`make synth-ord` on this release's RTL, 577.0 ps), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 27 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord (`doc/synthesis.rst`, Whole design). |
+| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists (845,993 cells, worst path 593.2 ps inside dzh_risk, every crossing 677.1 ps or more, 6.5 minutes, 2.6 GB), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |

@@ -649,6 +649,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 200.7
      - 8,692
+   * - dzh_pcs_rx
+     - ``g_port_0_u_pcs_rx``, large build
+     - 22,327
+     - 2,768.5
+     - 41.8
+     - 1,191.6
+     - 21.7
+     - 2,213.8
+     - 29.6
+     - 0
+     - 41.5
+     - 7,582
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -662,6 +674,9 @@ by ``make pnr-report``:
   spacing, so ``syn/config.mk`` places pins one track apart, which the dzh_ts and dzh_mac_rx runs
   did not. Its worst paths start at ``frame.beat`` inputs. The run time includes the stages of a
   first attempt that stopped at pin placement.
+* dzh_pcs_rx: ``make pnr PNR_UNIT=g_port_0_u_pcs_rx NUM_CORES=4``, after
+  ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_rx`` (21,368 cells, 1,604.5 ps before
+  placement). Its worst hold paths start at the ``rst`` and ``csr.req`` inputs.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input

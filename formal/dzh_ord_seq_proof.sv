@@ -12,9 +12,8 @@ module dzh_ord_seq_proof
     input logic                                        host_ready,
     input logic                                        host_buf,
     input host_desc_t                                  host_desc,
-    input logic                                        buf_write_en,
-    input logic         [             5:0]             buf_write_addr,
-    input logic         [            63:0]             buf_write_data,
+    input logic                                        host_beat_valid,
+    input logic         [          BEAT_W-1:0]         host_beat_data,
     input dzh_order_t   [  RISK_LANES-1:0]             lane_order,
     input queue_entry_t [  RISK_LANES-1:0]             lane_entry,
     input logic         [  RISK_LANES-1:0]             lane_bypass,
@@ -98,6 +97,7 @@ module dzh_ord_seq_proof
   logic                                    count_pending;
   logic           [                  31:0] host_seq;
   logic                                    hold_overflow;
+  logic                                    host_beat_pop;
 
   dzh_ord_port #(
       .ORDER(1'b1)
@@ -117,9 +117,9 @@ module dzh_ord_seq_proof
       .host_start      (host_start),
       .host_release    (host_release),
       .host_release_buf(host_release_buf),
-      .buf_write_en    (buf_write_en),
-      .buf_write_addr  (buf_write_addr),
-      .buf_write_data  (buf_write_data),
+      .host_beat_valid (host_beat_valid),
+      .host_beat_data  (host_beat_data),
+      .host_beat_pop   (host_beat_pop),
       .lane_order      (lane_order),
       .lane_entry      (lane_entry),
       .lane_bypass     (lane_bypass),

@@ -10,8 +10,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-small: read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_ord_pkg.sv dzh_ram_sp_free.sv dzh_ram_1r1w.sv dzh_ord_port.sv dzh_ord_seq_proof.sv --top dzh_ord_seq_proof
-large: read_slang dzh_pkg.sv dzh_ord_pkg.sv dzh_ram_sp_free.sv dzh_ram_1r1w.sv dzh_ord_port.sv dzh_ord_seq_proof.sv --top dzh_ord_seq_proof
+small: read_slang -D DZH_BUILD_SMALL dzh_pkg.sv dzh_ord_pkg.sv dzh_ram_sp_free.sv dzh_ord_port.sv dzh_ord_seq_proof.sv --top dzh_ord_seq_proof
+large: read_slang dzh_pkg.sv dzh_ord_pkg.sv dzh_ram_sp_free.sv dzh_ord_port.sv dzh_ord_seq_proof.sv --top dzh_ord_seq_proof
 prep -top dzh_ord_seq_proof
 
 [files]
@@ -19,5 +19,4 @@ dzh_ord_seq_proof.sv
 dzh_ram_sp_free.sv
 ../rtl/pkg/dzh_pkg.sv
 ../rtl/ord/dzh_ord_pkg.sv
-../rtl/lib/dzh_ram_1r1w.sv
 ../rtl/ord/dzh_ord_port.sv

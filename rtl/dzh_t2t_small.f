@@ -64,6 +64,7 @@ rtl/ord/dzh_ord_verdict.sv
 rtl/ord/dzh_ord_sess.sv
 rtl/ord/dzh_ord_tmpl.sv
 rtl/ord/dzh_ord_txi.sv
+rtl/ord/dzh_ord_host_store.sv
 rtl/ord/dzh_ord_port.sv
 rtl/ord/dzh_ord_log.sv
 rtl/ord/dzh_ord.sv

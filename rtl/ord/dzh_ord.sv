@@ -84,6 +84,14 @@ module dzh_ord
   logic           [      NUM_PORTS-1:0]                   buf_write_en;
   logic           [                5:0]                   buf_write_addr;
   logic           [               63:0]                   buf_write_data;
+  logic                                                   buf_write_last;
+  logic                                                   buf_write_empty;
+  logic           [      NUM_PORTS-1:0][             1:0] buf_held;
+  logic           [      NUM_PORTS-1:0][             1:0] buf_ready;
+  logic           [      NUM_PORTS-1:0][             1:0] buf_drop;
+  logic           [      NUM_PORTS-1:0]                   host_beat_valid;
+  logic           [      NUM_PORTS-1:0][      BEAT_W-1:0] host_beat_data;
+  logic           [      NUM_PORTS-1:0]                   host_beat_pop;
   logic                                                   txi_event;
   logic           [      SESSION_W-1:0]                   txi_event_session;
   logic           [         PORT_W-1:0]                   txi_event_port;
@@ -247,12 +255,17 @@ module dzh_ord
       .write_en      (buf_write_en),
       .write_addr    (buf_write_addr),
       .write_data    (buf_write_data),
+      .write_last    (buf_write_last),
+      .write_empty   (buf_write_empty),
       .head_ready    (host_ready),
       .head_buf      (host_buf),
       .head_desc     (host_desc),
       .head_start    (host_start),
       .release_en    (host_release),
       .release_buf   (host_release_buf),
+      .buf_held      (buf_held),
+      .buf_ready     (buf_ready),
+      .buf_drop      (buf_drop),
       .hostres_req   (risk.hostres_req),
       .hostres_rsp   (risk.hostres_rsp),
       .event_valid   (txi_event),
@@ -263,6 +276,25 @@ module dzh_ord
       .discard       (txi_discard),
       .refuse        (txi_refuse),
       .port_refuse   (txi_port_refuse)
+  );
+
+  dzh_ord_host_store u_host_store (
+      .clk        (clk),
+      .rst        (rst),
+      .write_en   (buf_write_en),
+      .write_addr (buf_write_addr),
+      .write_data (buf_write_data),
+      .write_last (buf_write_last),
+      .write_empty(buf_write_empty),
+      .head_buf   (host_buf),
+      .buf_held   (buf_held),
+      .buf_ready  (buf_ready),
+      .buf_drop   (buf_drop),
+      .release_en (host_release),
+      .release_buf(host_release_buf),
+      .beat_valid (host_beat_valid),
+      .beat_data  (host_beat_data),
+      .beat_pop   (host_beat_pop)
   );
 
   // arrival age, the cycle stamp above the lane number
@@ -476,9 +508,9 @@ module dzh_ord
         .host_start      (host_start[p]),
         .host_release    (host_release[p]),
         .host_release_buf(host_release_buf[p]),
-        .buf_write_en    (buf_write_en[p]),
-        .buf_write_addr  (buf_write_addr),
-        .buf_write_data  (buf_write_data),
+        .host_beat_valid (host_beat_valid[p]),
+        .host_beat_data  (host_beat_data[p]),
+        .host_beat_pop   (host_beat_pop[p]),
         .lane_order      (risk.order),
         .lane_entry      (lane_entry),
         .lane_bypass     (ORDER ? lane_bypass[O] : '0),

@@ -23,9 +23,9 @@ module dzh_ord_port
     output logic              host_start,
     output logic              host_release,
     output logic              host_release_buf,
-    input  logic              buf_write_en,
-    input  logic       [ 5:0] buf_write_addr,
-    input  logic       [63:0] buf_write_data,
+    input  logic              host_beat_valid,
+    input  logic [BEAT_W-1:0] host_beat_data,
+    output logic              host_beat_pop,
 
     // orders arriving from risk and the session queue heads of this port
     input  dzh_order_t   [        RISK_LANES-1:0] lane_order,
@@ -188,7 +188,7 @@ module dzh_ord_port
   end
 
   assign start_order = start_head || start_lane;
-  assign start_host = can_start && !start_order && host_ready;
+  assign start_host = can_start && !start_order && host_ready && host_beat_valid;
   assign start_session = start_head ? head_session :
       start_host ? host_desc.session : lane_order[lane].dec.session;
 
@@ -356,36 +356,17 @@ module dzh_ord_port
   logic       [  TX_LANES-1:0][7:0] raw;
   logic       [  TX_LANES-1:0][7:0] patched;
   field_val_t                       beat_value;
-  logic       [    BEAT_W-1:0]      buf_read_data;
-  logic       [  BEAT_IDX_W:0]      buf_read_addr;
   logic                             from_host;
 
-  assign load = emitting && (!tx_beat.valid || tx_ready);
+  // a host beat missing from the store stalls the frame, which pcs_tx reports as an underrun
+  assign load = emitting && (!tx_beat.valid || tx_ready) && (!from_host || host_beat_valid);
+  assign host_beat_pop = load && from_host;
 
   always_comb begin
     beat_value = cur_value;
     beat_value[F_IP_CSUM] = 32'(cur_ip_csum);
     beat_value[F_TCP_CSUM] = 32'(tcp_csum);
   end
-
-  // host buffers, even and odd 8-byte words in separate banks so a beat reads both
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    dzh_ram_1r1w #(
-        .DEPTH(2 * HOST_BEATS),
-        .WIDTH(64)
-    ) u_host_buf (
-        .clk  (clk),
-        .we   (buf_write_en && buf_write_addr[0] == 1'(bank)),
-        .waddr(buf_write_addr[5:1]),
-        .wdata(buf_write_data),
-        .re   (1'b1),
-        .raddr(buf_read_addr),
-        .rdata(buf_read_data[64*bank+:64])
-    );
-  end
-
-  assign buf_read_addr = start_host ? {host_buf, BEAT_IDX_W'(0)} :
-      {cur_host_buf, next_index + BEAT_IDX_W'(load)};
 
   // template rows
   logic [ROW_W-1:0] row_data;
@@ -455,7 +436,7 @@ module dzh_ord_port
     assign unused = ^{lane_bypass, head_release, head_drop, tmpl_active, tmpl_read_data};
   end
 
-  assign raw = from_host ? buf_read_data : row_data[BEAT_W*next_index[0]+:BEAT_W];
+  assign raw = from_host ? host_beat_data : row_data[BEAT_W*next_index[0]+:BEAT_W];
   if (ORDER) begin : g_patch
     assign patched = patch_beat(raw, next_index, cur_map, beat_value);
   end else begin : g_raw

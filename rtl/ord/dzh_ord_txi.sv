@@ -16,6 +16,8 @@ module dzh_ord_txi
     output logic [NUM_PORTS-1:0] write_en,
     output logic [          5:0] write_addr,
     output logic [         63:0] write_data,
+    output logic                 write_last,
+    output logic                 write_empty,
 
     // head buffer of each port
     output logic       [NUM_PORTS-1:0] head_ready,
@@ -24,6 +26,11 @@ module dzh_ord_txi
     input  logic       [NUM_PORTS-1:0] head_start,
     input  logic       [NUM_PORTS-1:0] release_en,
     input  logic       [NUM_PORTS-1:0] release_buf,
+
+    // buffer states for the host store
+    output logic [NUM_PORTS-1:0][1:0] buf_held,
+    output logic [NUM_PORTS-1:0][1:0] buf_ready,
+    output logic [NUM_PORTS-1:0][1:0] buf_drop,
 
     // window reservations
     output dzh_hostres_req_t hostres_req,
@@ -57,6 +64,10 @@ module dzh_ord_txi
     assign head_ready[p] = state[p][older[p]] == BUF_READY;
     assign head_buf[p]   = older[p];
     assign head_desc[p]  = desc[p][older[p]];
+    for (genvar b = 0; b < 2; b++) begin : g_state
+      assign buf_held[p][b]  = state[p][b] == BUF_FILL || state[p][b] == BUF_GRANT;
+      assign buf_ready[p][b] = state[p][b] == BUF_READY || state[p][b] == BUF_SEND;
+    end
   end
 
   // intake
@@ -157,6 +168,8 @@ module dzh_ord_txi
     write_en   = '0;
     write_addr = {ctx.buffer, beat_index[4:0]};
     write_data = txi_beat.tdata;
+    write_last = txi_beat.tlast;
+    write_empty = txi_beat.tkeep == '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       write_en[p] = take && in_state == IN_BODY && beat_index < 6'(HOST_WORDS) &&
           ctx.port == PORT_W'(p);
@@ -360,6 +373,8 @@ module dzh_ord_txi
   end
 
   // buffer states
+  logic refused_answer;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       state <= '{default: '{default: BUF_FREE}};
@@ -417,14 +432,22 @@ module dzh_ord_txi
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int b = 0; b < 2; b++) begin
+        buf_drop[p][b] = (final_valid && !final_ok && final_ctx.port == PORT_W'(p) &&
+                          final_ctx.buffer == 1'(b)) ||
+            (refused_answer && req_port == PORT_W'(p) && req_buf == 1'(b));
+      end
+    end
+  end
+
   assign discard = 2'(final_valid && !final_ok) +
       2'(take && txi_beat.tlast && (in_state == IN_DROP || (in_state == IN_HEADER && !header_port_ok)));
   logic unused;
   assign unused = ^{hostres_rsp.port, hostres_rsp.buffer};
 
   // risk refuses a session frame for another order port, and it is counted apart
-  logic refused_answer;
-
   assign refused_answer = hostres_rsp.valid && outstanding && !hostres_rsp.granted;
   assign refuse = refused_answer && hostres_rsp.reason != REJ_WRONG_PORT;
   assign port_refuse = refused_answer && hostres_rsp.reason == REJ_WRONG_PORT;

@@ -66,6 +66,10 @@ module dzh_ord_tb;
   int    min_host_checked;
   int    verdict_delay;
   int    txi_gap_rate;
+  bit    host_turn;
+  int    host_length;
+  int    hold_period;
+  int    discard_rate;
   int    errors = 0;
 
   function automatic void fail(string text);
@@ -703,15 +707,31 @@ module dzh_ord_tb;
         if (line_pattern) begin
           int beats;
           beats = port_25g[p] ? 20 : 8;
-          u_tx.ready[p] <= (phase * beats) % 33 < beats && cycle + 1 >= idle_until[p];
+          u_tx.ready[p] <= (phase * beats) % 33 < beats && cycle + 1 >= idle_until[p] &&
+              !line_held(cycle + 1);
         end else begin
-          u_tx.ready[p] <= $urandom_range(0, 99) < ready_rate && cycle + 1 >= idle_until[p];
+          u_tx.ready[p] <= $urandom_range(0, 99) < ready_rate && cycle + 1 >= idle_until[p] &&
+              !line_held(cycle + 1);
         end
       end
     end
   end
 
   always @(posedge clk) ts_now <= ts_now + 3;
+
+  // cycles in which every port is inside a frame on the line
+  longint all_busy_cycles;
+
+  always @(posedge clk) begin
+    bit busy;
+    busy = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) busy &= in_frame[p];
+    if (!rst && busy) all_busy_cycles++;
+  end
+
+  function automatic bit line_held(longint when);
+    return hold_period != 0 && when % hold_period < hold_period / 2;
+  endfunction
 
   // end of a frame on the wire: the abort decision of the stand-in is applied at end_commit
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_end
@@ -2098,7 +2118,9 @@ module dzh_ord_tb;
       while (txi_data.size() > 40) @(posedge clk);
       kind = $urandom_range(0, 9);
       port = $urandom_range(0, NUM_PORTS - 1);
-      if (NUM_ORDER_PORTS > 1 && $urandom_range(0, 99) < other_port_rate) begin
+      if (host_turn) begin
+        h = turn_host(k % NUM_PORTS);
+      end else if (NUM_ORDER_PORTS > 1 && $urandom_range(0, 99) < other_port_rate) begin
         // a session frame that names the other order port asks for its reservation and is
         // refused by risk, so it is never sent
         int s;
@@ -2131,6 +2153,33 @@ module dzh_ord_tb;
       repeat ($urandom_range(1, host_rate)) @(posedge clk);
     end
   endtask
+
+  // ports in turn, each frame of host_length bytes (random when zero), some of them malformed
+  function automatic host_c turn_host(int port);
+    host_c h;
+    if ($urandom_range(0, 99) < discard_rate) begin
+      if (port < NUM_FEED_PORTS) begin
+        h = make_host(port, 1'b1, 0, host_length);
+        malformed_events_expected++;
+      end else begin
+        h = make_host(port, 1'b0, 0, host_length);
+        while (h.frame.size() <= 256) h.frame.push_back(8'hee);
+      end
+      discards_expected++;
+      queue_host(h, 1'b0);
+    end else if (port >= NUM_FEED_PORTS && $urandom_range(0, 2) != 0) begin
+      int choice[$];
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (NUM_FEED_PORTS + sessions[s].order_port == port) choice.push_back(s);
+      end
+      h = make_host(port, 1'b1, choice[$urandom_range(0, choice.size() - 1)], host_length);
+      queue_host(h, 1'b1);
+    end else begin
+      h = make_host(port, 1'b0, 0, host_length);
+      queue_host(h, 1'b1);
+    end
+    return h;
+  endfunction
 
   task automatic register_traffic();
     while (generating) begin
@@ -2392,6 +2441,25 @@ module dzh_ord_tb;
     if (malformed_events != malformed_events_expected) fail("malformed events");
   endtask
 
+  // the traffic of the store tests must have reached every port together, with the drops asked for
+  function automatic void check_store_traffic();
+    $display("cycles with every port inside a frame %0d", all_busy_cycles);
+    $write("host frames per port");
+    for (int p = 0; p < NUM_PORTS; p++) $write(" %0d", host_started[p]);
+    $display("");
+    $display("host frames discarded %0d, refused %0d", discards_expected, refused_expected);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (host_started[p] < host_count / NUM_PORTS / 2)
+        fail($sformatf("port %0d sent only %0d host frames", p, host_started[p]));
+    end
+    if (hold_period != 0 && all_busy_cycles < 100)
+      fail($sformatf("only %0d cycles with every port inside a frame", all_busy_cycles));
+    if (discard_rate != 0 && discards_expected < host_count * discard_rate / 200)
+      fail($sformatf("only %0d host frames discarded", discards_expected));
+    if (refuse_rate != 0 && refused_expected < 10)
+      fail($sformatf("only %0d host frames refused", refused_expected));
+  endfunction
+
   task automatic drain();
     int waited;
     waited = 0;
@@ -2503,6 +2571,10 @@ module dzh_ord_tb;
     other_port_rate = 0;
     verdict_delay = 40;
     txi_gap_rate = 0;
+    host_turn = 1'b0;
+    host_length = 0;
+    hold_period = 0;
+    discard_rate = 0;
     case (test_name)
       "basic": begin
         order_count = 200;
@@ -2593,6 +2665,30 @@ module dzh_ord_tb;
         line_pattern = 1'b1;
         bad_rate = 0;
       end
+      "store": begin
+        order_count = 200;
+        host_count = 1200;
+        order_rate = 2;
+        host_rate = 1;
+        host_turn = 1'b1;
+        hold_period = 1000;
+      end
+      "store_mixed": begin
+        order_count = 1500;
+        host_count = 1500;
+        order_rate = 20;
+        host_rate = 3;
+        abort_rate = 10;
+        abortable_rate = 20;
+        bad_rate = 20;
+        refuse_rate = 20;
+        discard_rate = 10;
+        host_turn = 1'b1;
+        line_pattern = 1'b0;
+        ready_rate = 80;
+        txi_gap_rate = 20;
+        hold_period = 700;
+      end
       "host_port": begin
         order_count = 300;
         host_count = 400;
@@ -2609,6 +2705,11 @@ module dzh_ord_tb;
 
     void'($value$plusargs("orders=%d", order_count));
     void'($value$plusargs("hosts=%d", host_count));
+    void'($value$plusargs("host_length=%d", host_length));
+    void'($value$plusargs("hold=%d", hold_period));
+    void'($value$plusargs("refuse=%d", refuse_rate));
+    void'($value$plusargs("discard=%d", discard_rate));
+    all_busy_cycles = 0;
 
     generating = 1'b0;
     next_order_id = 0;
@@ -2687,6 +2788,7 @@ module dzh_ord_tb;
     check_timing();
     check_counters();
     if (sent_orders == 0) fail("no order was sent");
+    if (host_turn) check_store_traffic();
     $display("longest commit without traffic: %0d cycles", commit_cycles_max);
     $display("order frames aborted on a bad trigger verdict: %0d", abort_requests);
     $display("status records sent %0d aborted %0d unconfirmed %0d", status_count[TXS_SENT],

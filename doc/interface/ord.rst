@@ -67,8 +67,9 @@ When a port can start, it picks, in this order:
 #. An order arriving in this cycle on risk.order whose session is enabled, has a committed
    template and an empty queue, and which is the first arrival of its session in this cycle
    (queue bypass). Lower lanes go first. Abortable orders never bypass.
-#. The older of the two host frame buffers of the port, if it is ready to send. A session host
-   frame is ready once risk has granted it, a raw frame once it is stored.
+#. The older of the two host frame buffers of the port, if it is ready to send and its first row
+   is staged (see Host frame storage). A session host frame is ready once risk has granted it, a
+   raw frame once it is stored.
 
 An order that cannot start at once joins its session queue. Orders of one session leave in the
 order they came from risk. Because a frame is never interrupted and a host frame can never be
@@ -169,8 +170,9 @@ that cycle, with no older released order for the port and an empty session queue
 cycle T. Its first
 beat is on tx.beat in cycle T + 1 with valid and first set. From then on a beat of 16 bytes is
 ready in every cycle, so the beat register is refilled in the cycle it is taken and the frame
-never has a gap at either rate. Template rows are read one per cycle and host frame buffers
-give 16 bytes per cycle, which is more than the 9.7 bytes per cycle that 25G takes on average.
+never has a gap at either rate. Template rows are read one per cycle, and host frame beats come
+from staging rows that are filled ahead of use, so both give 16 bytes per cycle, which is more
+than the 9.7 bytes per cycle that 25G takes on average.
 
 .. list-table::
    :header-rows: 1
@@ -532,6 +534,24 @@ counted in TXI_DISCARDS.
 
 The frames of one port are sent in the order they were stored. A session frame that waits for
 its grant holds back a raw frame stored after it on the same port.
+
+Host frame storage
+^^^^^^^^^^^^^^^^^^
+
+The host frame buffers of all ports are kept in one single-port RAM as rows of 64 bytes. Each
+port has four staging rows in flops, which are filled from the RAM in the order the port will
+send its frames, and the port takes the beats of a host frame from them. A row is read as soon as
+txi has written it, from the older buffer of the port first, and rows of the other buffer only
+once the older one is ready to send and wholly read. Of the ports waiting for a row, the one with
+the fewest beats staged is served first, and a row write goes ahead of every read. With this
+order a host frame that has started never waits for a beat, at either rate and with every port
+sending host frames at once.
+
+The first row of a frame is normally staged by the time the frame is ready to send. A frame
+stored behind a frame of its port that is refused or discarded while its rows are staged has its
+own rows read only after that. It starts at the earliest two cycles after the buffer of the
+older frame is freed, and later while rows of other ports or a row write go first. An order is not delayed by this,
+because it starts ahead of a host frame that waits.
 
 Order log
 ^^^^^^^^^

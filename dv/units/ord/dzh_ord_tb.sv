@@ -70,6 +70,7 @@ module dzh_ord_tb;
   int    host_length;
   int    hold_period;
   int    discard_rate;
+  bit    queue_line;
   int    errors = 0;
 
   function automatic void fail(string text);
@@ -593,6 +594,7 @@ module dzh_ord_tb;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_standin
     int phase;
+    int fill;
 
     always @(posedge clk) begin
       if (rst) begin
@@ -608,6 +610,7 @@ module dzh_ord_tb;
         tx_ended[p] = {};
         idle_until[p] <= 0;
         phase <= 0;
+        fill <= 0;
       end else begin
         tx_frame_c head;
         // a one-beat frame can be taken in the cycle it first shows
@@ -704,7 +707,17 @@ module dzh_ord_tb;
 
         // ready: the beat rate of the line (8 or 20 beats in 33 cycles), or random
         phase <= (phase == 32) ? 0 : phase + 1;
-        if (line_pattern) begin
+        if (queue_line) begin
+          // a queue of eight blocks drained at the line rate, counted in 1/33 of a block, takes
+          // beats back to back at the start of a frame as pcs_tx does
+          int level;
+          level = fill + ((u_tx.ready[p] && u_tx.beat[p].valid) ? 66 : 0);
+          if (!line_held(cycle + 1)) level -= port_25g[p] ? 40 : 16;
+          if (level < 0) level = 0;
+          fill <= level;
+          u_tx.ready[p] <= level + 66 <= 264 && cycle + 1 >= idle_until[p] &&
+              !line_held(cycle + 1);
+        end else if (line_pattern) begin
           int beats;
           beats = port_25g[p] ? 20 : 8;
           u_tx.ready[p] <= (phase * beats) % 33 < beats && cycle + 1 >= idle_until[p] &&
@@ -2575,6 +2588,7 @@ module dzh_ord_tb;
     host_length = 0;
     hold_period = 0;
     discard_rate = 0;
+    queue_line = 1'b0;
     case (test_name)
       "basic": begin
         order_count = 200;
@@ -2672,6 +2686,7 @@ module dzh_ord_tb;
         host_rate = 1;
         host_turn = 1'b1;
         hold_period = 1000;
+        queue_line = 1'b1;
       end
       "store_mixed": begin
         order_count = 1500;

@@ -70,6 +70,7 @@ module dzh_ord_tb;
   int    host_length;
   int    hold_period;
   int    discard_rate;
+  int    tail_rate;
   bit    queue_line;
   int    errors = 0;
 
@@ -1261,7 +1262,7 @@ module dzh_ord_tb;
     end
   end
 
-  function automatic void queue_host(host_c h, bit valid_frame);
+  function automatic void queue_host(host_c h, bit valid_frame, bit empty_tail = 1'b0);
     logic [63:0] header;
     header = '0;
     header[2:0] = 3'(h.port);
@@ -1286,8 +1287,16 @@ module dzh_ord_tb;
       txi_data.push_back(data);
       txi_issued++;
       txi_keep.push_back(keep);
-      txi_last.push_back(i + 8 >= h.frame.size());
-      txi_owner.push_back((i + 8 >= h.frame.size() && valid_frame) ? h : null);
+      txi_last.push_back(i + 8 >= h.frame.size() && !empty_tail);
+      txi_owner.push_back((i + 8 >= h.frame.size() && valid_frame && !empty_tail) ? h : null);
+    end
+    // a last beat with tkeep of zero adds no byte
+    if (empty_tail) begin
+      txi_data.push_back('0);
+      txi_issued++;
+      txi_keep.push_back(8'h00);
+      txi_last.push_back(1'b1);
+      txi_owner.push_back(valid_frame ? h : null);
     end
   endfunction
 
@@ -2189,7 +2198,8 @@ module dzh_ord_tb;
       queue_host(h, 1'b1);
     end else begin
       h = make_host(port, 1'b0, 0, host_length);
-      queue_host(h, 1'b1);
+      queue_host(h, 1'b1, h.frame.size() % 8 == 0 && h.frame.size() < 256 &&
+                 $urandom_range(0, 99) < tail_rate);
     end
     return h;
   endfunction
@@ -2588,6 +2598,7 @@ module dzh_ord_tb;
     host_length = 0;
     hold_period = 0;
     discard_rate = 0;
+    tail_rate = 0;
     queue_line = 1'b0;
     case (test_name)
       "basic": begin
@@ -2724,6 +2735,7 @@ module dzh_ord_tb;
     void'($value$plusargs("hold=%d", hold_period));
     void'($value$plusargs("refuse=%d", refuse_rate));
     void'($value$plusargs("discard=%d", discard_rate));
+    void'($value$plusargs("tail=%d", tail_rate));
     all_busy_cycles = 0;
 
     generating = 1'b0;

@@ -2198,7 +2198,7 @@ module dzh_ord_tb;
       queue_host(h, 1'b1);
     end else begin
       h = make_host(port, 1'b0, 0, host_length);
-      queue_host(h, 1'b1, h.frame.size() % 8 == 0 && h.frame.size() < 256 &&
+      queue_host(h, 1'b1, tail_rate != 0 && h.frame.size() % 8 == 0 && h.frame.size() < 256 &&
                  $urandom_range(0, 99) < tail_rate);
     end
     return h;

@@ -182,10 +182,10 @@ the cells between the launch and capture points of the worst path.
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 444,613
-     - 62,909
-     - 577.0
-     - 27
+     - 388,100
+     - 57,439
+     - 584.0
+     - 31
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -213,12 +213,12 @@ Area includes the fakeram macros at their Liberty area. The rows of dzh_feed and
 measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's take became one
 bit wide with the read position worked out ahead of it, and dzh_trig after it began to form the
 product of price and quantity and to register the decision's fan-out fields in four copies. The
-dzh_ord row was measured by ``make synth-ord`` on the current RTL, with the wrong-port refusal and
-the host frame hold, in 45.9 minutes and 2,624 s of CPU time with a peak of 1.6 GB. The rows
+dzh_ord row was measured by ``make synth-ord`` on the current RTL, with the host TX buffers in one
+RAM, in 30.3 minutes and 1,380 s of CPU time with a peak of 1.5 GB. The rows
 of dzh_parse, dzh_pcs_tx, dzh_book, dzh_host and dzh_ts come from earlier runs of the same RTL.
 The later runs of ``make synth-book``, ``make synth-host`` and ``make synth-ts`` gave worst
 slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the earlier run.
-dzh_ord keeps a combinational path of 27 levels from its ``risk`` inputs back to
+dzh_ord keeps a combinational path of 31 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
 
 The dzh_risk row was measured by ``make synth-risk`` on the current RTL, after the reservation
@@ -237,7 +237,8 @@ session queues 43,592, dzh_ord_sess 21,405, dzh_ord_tmpl 19,905, dzh_ord_log 12,
 8,313 and dzh_ord_verdict 6,695. Feed ports now send raw frames only, which brings each feed port
 to 1,928 gates and dzh_ord to 297,946. Every remaining array of the two units is under the
 4,096-bit macro threshold or is read in the cycle it is addressed, so none moved into a RAM
-wrapper. The twelve host buffers would shrink only if merged into macros.
+wrapper. That run was of the RTL with the host buffers in flops, which have since been merged
+into one RAM (see Host TX buffers).
 
 Whole design
 ~~~~~~~~~~~~
@@ -249,8 +250,10 @@ timed by partial links instead.
 
 On the large build, ``syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig
 --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` linked dzh_trig of venue 0, dzh_risk and
-dzh_ord under the top with every other instance a black box. The dzh_risk and dzh_ord netlists are
-those of the rows above. The dzh_trig netlist is from the earlier ``make synth-trig`` of the row
+dzh_ord under the top with every other instance a black box. The dzh_risk netlist is that of the
+row above, and the dzh_ord netlist that of the RTL before the host TX buffers moved into one RAM,
+whose dzh_ord row gave 444,613 cells, 62,909 um\ :sup:`2` and 577.0 ps. The link has not been run
+with the current dzh_ord. The dzh_trig netlist is from the earlier ``make synth-trig`` of the row
 above, whose dzh_trig sources are unchanged. The register package has since gained only the
 reject code constants, which dzh_trig does not use. The dzh_trig instance of venue 1 is the same
 RTL with another ``VENUE`` and was not linked. The linked part holds 845,993 cells, and the run
@@ -360,7 +363,7 @@ delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, 
 the linked instances are not timed.
 
 A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
-tried. The rows of the unit table add up to 1,966,539 cells in 34 instances. ``make synth-risk``
+tried. The rows of the unit table add up to 1,910,026 cells in 34 instances. ``make synth-risk``
 held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
 a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
 67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6
@@ -376,23 +379,24 @@ The following were not run:
 Host TX buffers
 ~~~~~~~~~~~~~~~
 
-Every port of dzh_ord holds two host TX buffers of 256 bytes, kept as even and odd 64-bit words
-in two ``dzh_ram_1r1w`` banks of 32 words. The large build therefore has twelve 2,048-bit flop
-arrays (24,576 flops) and the small build six (12,288 flops). The RTL keeps these flops.
+Every port of dzh_ord has two host TX buffers of 256 bytes. They are kept in
+``dzh_ord_host_store``, one ``dzh_ram_sp`` of 512-bit rows for all ports, 48 rows in the large
+build and 24 in the small build. The wrapper builds either from two ``fakeram7_64x256`` macros
+side by side, so one access moves four 16-byte beats. A gather register collects the eight host
+words of a row, and the row is written in the cycle after its last word, ahead of any read. Each
+port has four staging rows of 512 flops, filled in the order its frames will be sent. A row is
+read as soon as it has been written, from the older buffer first, and from the other buffer only
+once the older one is ready to send and wholly read. The rows of a buffer that txi discards or
+risk refuses are therefore the newest ones in the staging rows and are dropped from there. Of the
+ports with a free staging row and a row to read, the one with the fewest beats staged is served.
+Read data is taken into the staging row in the cycle after the read, because a write in the
+following cycle changes the macro output. A port takes its beats from its staging rows and starts
+a host frame only once the first row of the frame is staged.
 
-A single-port RAM form of the same storage was written and synthesized as a trial, apart from the
-RTL, to size the alternative. It keeps the twelve buffers in one ``dzh_ram_sp`` of 48 rows of 512
-bits, which the wrapper builds from two ``fakeram7_64x256`` macros side by side, so one access
-moves four 16-byte beats. A gather register collects the eight host words of a row, and the row
-is written in the cycle after its last word, ahead of any read. Each port has four staging rows of
-512 flops, filled in the order its frames will be sent. A row is read as soon as it has been
-written, from the older buffer first, and from the other buffer only once the older one has been
-granted and wholly read. The rows of a buffer that txi discards or risk refuses are therefore the
-newest ones in the staging rows and are dropped from there. Of the ports with a free staging row
-and a row to read, the one with the fewest beats staged is served. Read data is taken into the
-staging row in the cycle after the read, because a write in the following cycle changes the macro
-output. A port takes its beats from its staging rows and can start a host frame once the first
-row of the frame is staged.
+Before this storage was chosen, every port held its two buffers as even and odd 64-bit words in
+two ``dzh_ram_1r1w`` banks of 32 words, twelve 2,048-bit flop arrays (24,576 flops) in the large
+build and six (12,288 flops) in the small build. The RAM form was first written and synthesized as
+a trial apart from the RTL, and the two forms were compared as follows.
 
 Access rate
 ^^^^^^^^^^^
@@ -495,8 +499,8 @@ compares every word sent with the word written, counts the beats that a port nee
 have, and counts the underruns of pcs_tx. The traffic was fixed frame lengths of 1 to 256 bytes,
 random lengths, ports in turn and at random, all six ports or the two order ports held and then
 released together with both buffers full, session frames granted after 2 to 20 cycles or refused,
-and frames discarded when stored. The txi and port logic of the testbench are models, and neither
-form was run in the unit or top-level testbenches.
+and frames discarded when stored. The txi and port logic of that testbench are models of the RTL of
+the time.
 
 .. list-table:: Rate check, 6,000 to 30,000 cycles per run
    :header-rows: 1
@@ -533,17 +537,42 @@ and meets the clock by 1,201.1 ps, well above the 300 ps margin. In the testbenc
 host frames on all six ports at once at 25G and at 10G without a gap inside any frame, so a host
 frame delays an order by no more than its own time on the line, as with the flops. If the figures
 of the storage alone carry over, dzh_ord (63,296 um\ :sup:`2`) shrinks by about
-5,700 um\ :sup:`2`. The RAM form is therefore the better storage, but the RTL still holds the
-flops, and the change is listed among the known issues of this release.
+5,700 um\ :sup:`2`. The RAM form was therefore taken into the RTL. The form with three staging
+rows that was synthesized is 2,846.8 um\ :sup:`2` smaller, but three rows are not enough for the
+burst of 129-byte frames above. The small build was not synthesized in either form.
 
-Adopting it changes txi and the port. txi must give the store the end of each frame, the state
-of each buffer and a pulse for every discarded or refused buffer, which can come for both buffers
-of a port in the same cycle. The port must take its beats from the staging rows and start a host
-frame only once its first row is staged. The host beat then passes a 16-to-1 multiplexer of
-the staging rows before the field patch and ``tx_beat``, a path that was not timed in dzh_ord.
-The form with three staging rows that was synthesized is 2,846.8 um\ :sup:`2` smaller, but three
-rows are not enough for the burst of 129-byte frames above. The small build was not synthesized in
-either form.
+In dzh_ord
+^^^^^^^^^^
+
+txi gives the store the last word of each frame, the state of each buffer and a drop pulse for
+every discarded or refused buffer, which can come for both buffers of a port in the same cycle.
+A last word with tkeep of zero ends the frame's data one word earlier, and the store counts its
+rows to match the frame length that txi reports. The host beat passes a 16-to-1 multiplexer of
+the staging rows before the field patch and ``tx_beat``.
+
+``make synth-ord`` on this RTL gives dzh_ord 388,100 cells and 57,438.6 um\ :sup:`2` with a
+worst slack of 584.0 ps (unit table above), against 444,613 cells and 62,909 um\ :sup:`2` with
+the flops, so the change saves about 5,470 um\ :sup:`2`. The store alone, synthesized by
+``syn/synth.py --block`` as ``u_ord.u_host_store``, has 72,847 cells with the two macros, 13,224
+flops and 12,916.5 um\ :sup:`2`, and meets the clock by 1,248.0 ps over 29 levels from the
+``buf_drop`` input to a staging beat count. With 72,845 cells besides the macros it is over the
+size of one layout run and is not among the layout blocks. In the dzh_ord netlist, the worst path from a staging
+row through the field patch to ``tx_beat`` has 12 levels and meets the clock by 2,555.7 ps, and
+the worst path to the macro address meets it by 991.5 ps.
+
+The unit testbench of dzh_ord runs the store tests of ``dv/lists/ord.tests`` (``ord_store_*``).
+They send host frames to the ports in turn with the line held in the first half of every period,
+so that every port holds both buffers full and all ports then send together, at 10G and at 25G.
+The frames are of 256, 65 and 129 bytes, of 64 and 128 bytes with an empty last beat, or of random
+length mixed with orders, and some runs refuse or discard one buffer while the other is staged.
+The stand-in for pcs_tx in most of them takes beats into a queue of eight blocks drained at the
+line rate, so that beats are taken back to back at the start of a frame. Every byte on tx.beat is
+compared with the testbench's own copy of the frame, and a cycle in which the stand-in is ready
+inside a frame and finds no beat fails the test, as does the ``no_gap`` assertion of
+``dzh_ord_chk``. The twelve large store tests were also run on copies of the RTL with faults put
+in. With three staging rows in place of four, ``ord_store_129_25g`` failed on a gap in a frame and
+the other eleven passed. With two rows seven of them failed, and without the count of an empty
+last beat both tests of such frames failed.
 
 Layout
 ------
@@ -719,8 +748,10 @@ without the ``dzh_t2t_`` prefix:
 
 With ``--build small`` the block is taken from the small build into ``build/syn-small`` and is laid
 out with ``PNR_BUILD=small``. ``syn/config.mk`` gives ``u_host_u_tbl`` and ``u_ord_g_port_0_u_port``
-a core utilisation of 12 % and 10 % in place of 40 %, because their 3,978 and 9,800 ports do not
-fit on the edge of a 40 % die at one-track spacing.
+a core utilisation of 12 % and 0.8 % in place of 40 %, because their 3,978 and 9,859 ports do not
+fit on the edge of a 40 % die at one-track spacing. The port block holds only 284.6 um\ :sup:`2`
+of cells since its host buffers moved into one RAM, so 0.8 % gives it about the die that 10 %
+gave the 3,393.9 um\ :sup:`2` of the block with the buffers in flops.
 
 Blocks
 ^^^^^^
@@ -858,11 +889,11 @@ layout run times of dzh_ts and dzh_parse, and it does not account for macros.
    * - dzh_ord
      - ``u_ord_g_port_0_u_port``
      - 4
-     - 24,752
+     - 2,472
      - 0
-     - 1,116.3
-     - 14
-     - 195
+     - 1,186.2
+     - 15
+     - 15
    * - dzh_ord
      - ``u_ord_u_log``
      - 1

@@ -51,7 +51,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # these blocks have more ports than one-track spacing fits on the edge of a 40 % die, so they get
 # a larger die at a lower utilisation
 DZH_UTILIZATION_u_host_u_tbl          = 12
-DZH_UTILIZATION_u_ord_g_port_0_u_port = 10
+DZH_UTILIZATION_u_ord_g_port_0_u_port = 0.8
 ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
 export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
 endif

@@ -206,7 +206,7 @@ limited to 4,096 bits.
    * - Decoder descriptors
      - 8 arrays of 32 entries, flops
      - read in the cycle after the type lands
-   * - Host TX buffers (whole build)
+   * - Host TX buffers (all ports)
      - 48 rows of 512 bits, two 64 x 256 macros, and four staging rows per port in flops
      - one row write per eight host words, rows read into the staging rows ahead of use
 

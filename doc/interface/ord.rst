@@ -549,9 +549,9 @@ sending host frames at once.
 
 The first row of a frame is normally staged by the time the frame is ready to send. A frame
 stored behind a frame of its port that is refused or discarded while its rows are staged has its
-own rows read only after that. It starts at the earliest two cycles after the buffer of the
-older frame is freed, and later while rows of other ports or a row write go first. An order is not delayed by this,
-because it starts ahead of a host frame that waits.
+own rows read only after that. It starts at the earliest two cycles after the buffer of the older
+frame is freed, and later while rows of other ports or a row write go first. An order is not
+delayed by this, because it starts ahead of a host frame that waits.
 
 Order log
 ^^^^^^^^^

@@ -101,7 +101,9 @@ listed in ``dv/lists/*.known`` and in the README.
    * - Orders
      - Queue order per session, the oldest released head first, host frames delaying an order by
        at most one frame, allocation only after the previous commit, abort returning the range,
-       ACK and window processing, refused host frames, log records
+       ACK and window processing, refused host frames, log records, host frames on every port at
+       once from the shared host frame storage at 10G and 25G, frames ending just past a row or
+       in an empty last word, discards and refusals of one buffer while the other is staged
      - ``ord_*``, ``model/order_port.m``
    * - PCS TX
      - Frames, padding, FCS, minimum gap and deficit idle count, abort at every position of the

@@ -92,7 +92,8 @@ known issues say which part is missing.
 - Order transmission with 16-byte TX beats, per-session queues and double-buffered templates,
   sequence and IPv4 ID allocation as soon as the previous frame can no longer be aborted (at
   25G, and after its end_commit at 10G),
-  incremental checksums, ACK and window processing, host frames in session and raw mode (a session
+  incremental checksums, ACK and window processing, host frames in session and raw mode from one
+  shared single-port RAM with staging rows per port (a session
   host frame that names another order port is refused with REJ_WRONG_PORT and holds its session
   like every other refusal), the trigger verdict state carried with
   every order, the release of abortable orders from the predicted verdict time, unconfirmed
@@ -132,7 +133,7 @@ the synthesis or layout target named.
 | Order start after risk on an idle port | the next cycle | `ord_latency`, `ord_latency_25g` |
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
-| Order delayed by a host frame | at most 71 cycles against a longest host frame of 76 cycles | `ord_host_delay` |
+| Order delayed by a host frame | at most 72 cycles against a longest host frame of 77 cycles | `ord_host_delay` |
 | Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
@@ -154,7 +155,7 @@ the synthesis or layout target named.
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
-| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 677.1 ps, risk through ord back to risk 1,675.9 ps, worst path of the link 593.2 ps (inside dzh_risk) | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` after `make synth-trig`, `make synth-risk`, `make synth-ord` |
+| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 677.1 ps, risk through ord back to risk 1,675.9 ps, worst path of the link 593.2 ps (inside dzh_risk), with the dzh_ord netlist of the RTL before the host TX buffers moved into one RAM | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` after `make synth-trig`, `make synth-risk`, `make synth-ord` |
 | Gate-level small build (1,020,610 cells and macros) from X in Icarus, ASAP7 TT cell models | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --no-synth --only icarus` (the Icarus part of `make gate`) |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
@@ -186,7 +187,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (`doc/synthesis.rst`, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
-| dzh_ord size | 444,613 cells (`make synth-ord` on this release's RTL, 577.0 ps), still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 27 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord (`doc/synthesis.rst`, Whole design). |
+| dzh_ord size | 388,100 cells (`make synth-ord` on this release's RTL, 584.0 ps), smaller than before (444,613) with the host TX buffers in one RAM but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 31 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk met the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord, which was run with the dzh_ord netlist of the RTL before the RAM and not again (`doc/synthesis.rst`, Whole design). |
 | Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists (845,993 cells, worst path 593.2 ps inside dzh_risk, every crossing 677.1 ps or more, 6.5 minutes, 2.6 GB), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
@@ -195,8 +196,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
 | Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Host TX buffers in flops | The twelve host TX buffers of dzh_ord are flops. Synthesized alone they take 18,634.8 um2 (134,092 cells), while a single-port RAM form with four staging rows per port, written and synthesized apart from the RTL, takes 12,911.9 um2 (72,809 cells with two fakeram7_64x256), meets the clock by 1,201.1 ps and kept six ports supplied at 25G in its own testbench. It has not been built into dzh_ord (`doc/synthesis.rst`, Host TX buffers). |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin, but none has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check and the order ports of dzh_ord have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin, but none has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. |

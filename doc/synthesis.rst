@@ -690,6 +690,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 41.5
      - 7,582
+   * - dzh_pcs_tx
+     - ``g_port_0_u_pcs_tx``, large build
+     - 18,918
+     - 2,590.4
+     - 42.5
+     - 1,399.5
+     - 35.7
+     - 1,648.7
+     - 31.0
+     - 0
+     - 41.7
+     - 7,367
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -706,6 +718,9 @@ by ``make pnr-report``:
 * dzh_pcs_rx: ``make pnr PNR_UNIT=g_port_0_u_pcs_rx NUM_CORES=4``, after
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_rx`` (21,368 cells, 1,604.5 ps before
   placement). Its worst hold paths start at the ``rst`` and ``csr.req`` inputs.
+* dzh_pcs_tx: ``make pnr PNR_UNIT=g_port_0_u_pcs_tx NUM_CORES=4``, after
+  ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_tx`` (1,721.9 ps before placement). Its worst
+  setup path at both corners runs from the ``rst`` input to the ``tx.ready`` output.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input

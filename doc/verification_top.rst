@@ -495,6 +495,25 @@ Tests
        stands. After RISK_HOST_RELEASE the session's frames leave in order with contiguous
        sequence numbers. The same is shown behind an abortable order of a failed trigger that is
        aborted on the wire, whose sequence number the first frame after the release takes.
+   * - ``host_frames_all_ports_25g``, ``host_frames_all_ports_10g``
+     - large
+     - Raw host frames on all six ports at once, 400 per port and 1 to 256 bytes long, at least
+       two in five of them 64, 65, 128, 129, 192, 193 or 256 bytes, with 16 runs of three
+       frames of up to 40 bytes per port. The injection stream runs without a stall of its own
+       and always serves the port with the fewest frames waiting. Every frame must leave its
+       port whole, in the order offered, padded to 60 bytes and with a good FCS, and no frame may
+       be aborted, lost or doubled. The stream may stall only at a header, and every port must
+       have had both buffers full at least once.
+   * - ``host_frames_mixed_f25o25``, ``host_frames_mixed_f25o10``
+     - large
+     - Session host frames of four sessions on both order ports, 150 per port, while triggers
+       on both venues send orders on both ports and the feed ports send 150 raw frames each.
+       Two sessions have a window of 700 bytes, and a few frames name the other order port. The
+       model predicts every grant, REJ_WINDOW and REJ_WRONG_PORT refusal and hold. A held
+       session is released after a few more frames, once every reservation has been answered
+       and, for a window refusal, after an acknowledgement of all it has sent, and its refused
+       frames are then sent again. Every frame is compared byte for byte and RISK_HOST_HOLD is
+       read against the model at each release.
    * - ``large25_restart_cut``
      - large
      - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100

@@ -262,5 +262,6 @@ module dzh_top_tb;
   `include "dzh_top_tests_25g.svh"
   `include "dzh_top_tests_restart.svh"
   `include "dzh_top_tests_flood.svh"
+  `include "dzh_top_tests_hostframe.svh"
 
 endmodule

@@ -512,8 +512,9 @@ Tests
        model predicts every grant, REJ_WINDOW and REJ_WRONG_PORT refusal and hold. A held
        session is released after a few more frames, once every reservation has been answered
        and, for a window refusal, after an acknowledgement of all it has sent, and its refused
-       frames are then sent again. Every frame is compared byte for byte and RISK_HOST_HOLD is
-       read against the model at each release.
+       frames are then sent again. Every acknowledgement must set SND_UNA and PEER_WND, every
+       frame is compared byte for byte and RISK_HOST_HOLD is read against the model at each
+       release. The test ends at the first acknowledgement or hold that differs from the model.
    * - ``large25_restart_cut``
      - large
      - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100

@@ -277,6 +277,7 @@ bytes_t hostframe_refused[NUM_SESSIONS][$];
 logic [31:0] hostframe_acked[NUM_SESSIONS];
 int hostframe_held_items[NUM_SESSIONS];
 int hostframe_releases;
+bit hostframe_diverged;
 int hostframe_acks;
 int hostframe_reasons[int];
 
@@ -318,6 +319,7 @@ task automatic hostframe_check_holds(input string what);
     tb_error($sformatf("sessions held %s: RISK_HOST_HOLD reads %h, the model holds %h", what, holds,
                        hostframe_holds()));
     hostframe_refusal_diff();
+    hostframe_diverged = 1;
   end
 endtask
 
@@ -362,6 +364,7 @@ task automatic hostframe_check_ack(input int session, input logic [31:0] ack);
              "session %0d: SND_UNA %0d and PEER_WND %0d after an acknowledgement of %0d with window %0d on port %0d (%s), MAC_RX GOOD %0d of %0d",
              session, una, window, ack, HOSTFRAME_WINDOW, port, pair_name(), good,
              model.verdicts[port][VERDICT_GOOD]));
+    hostframe_diverged = 1;
   end
 endtask
 
@@ -452,16 +455,26 @@ task automatic test_hostframe_mixed();
               hostframe_release(s);
           port = hostframe_pick();
         end
-        if (port < 0) break;
+        if (port < 0 || hostframe_diverged) break;
         length = hostframe_length[port].pop_front();
         session = hostframe_session[port].pop_front();
         chained = hostframe_chain[port].pop_front();
         if (session < 0) hostframe_offer_raw(port, length);
         else hostframe_offer_session(port, session, length, make_host_frame(session, length - 54), 1);
       end
+      if (hostframe_diverged) burst_stop = 1;
     end
   join
 
+  // Once the design has left the model, every later grant is in doubt, so the test ends there
+  // with the errors it has.
+  if (hostframe_diverged) begin
+    finish_orders = 0;
+    finish_counters = 0;
+    hostframe_watch = 0;
+    hostframe_report(what);
+    return;
+  end
   wait_settled(400);
   hostframe_drained(200);
   hostframe_answered();

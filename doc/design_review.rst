@@ -413,6 +413,16 @@ below. Rows 29 and 33 were found by the proofs that the reading asked for.
        SerDes RX BFM predicts the start beat from a model of the FIFO reader.
      - ``large25_latency_f25o10``, ``large25_latency_f10o25``, ``large25_backlog_f25o10_1000``,
        ``large_latency_10g`` (``make test-long``)
+   * - 36
+     - An exchange ACK in a 64-byte frame at a 25G order port left SND_UNA and the peer window
+       unchanged. The session logic held each segment until a later verdict of its frame, but
+       when the window is in the frame's last beat the verdict comes with the TCP fields or one
+       cycle ahead of them, so it was never seen and the session's window did not reopen.
+     - major
+     - The segment is also matched to the verdict of its own cycle and of the cycle before, and
+       the acknowledgement section of the order port specification states both timings.
+     - ``ord_ack`` (verdict from one cycle before to three cycles after the TCP fields, fails on
+       the old RTL), ``host_frames_mixed_f25o25``
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

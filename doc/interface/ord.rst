@@ -454,7 +454,10 @@ the segment's source and destination addresses and ports. On a match:
   Other acknowledgement numbers leave both unchanged.
 * With RST or FIN set, the session is marked down and a FEV_SESSION_DOWN event is sent.
 
-The segment updates the state three cycles after its verdict. A bad verdict discards it. Only the
+The segment updates the state three cycles after its verdict, or after rxinfo.tcp when the
+verdict came first. A verdict is shown one cycle before the frame's last beat, so when the window
+is in the last beat, as in a 64-byte frame at 25G, it comes with the TCP fields or one cycle ahead
+of them, and the segment is matched to it there. A bad verdict discards the segment. Only the
 latest segment of a port waits for its verdict, which is enough because the verdict of a frame
 comes before the TCP header of the next frame.
 

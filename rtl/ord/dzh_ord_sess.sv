@@ -100,28 +100,50 @@ module dzh_ord_sess
   assign tbl_rsp.rdata = (tbl_hit_q && !tbl_write_q) ? tbl_rdata : '0;
 
   // segment waiting for its verdict
-  dzh_tcp_rx_t [NUM_ORDER_PORTS-1:0]                   waiting;
-  dzh_tcp_rx_t [NUM_ORDER_PORTS-1:0]                   segment;
-  logic        [NUM_ORDER_PORTS-1:0][NUM_SESSIONS-1:0] match;
-  dzh_tcp_rx_t [NUM_ORDER_PORTS-1:0]                   matched;
+  dzh_tcp_rx_t  [NUM_ORDER_PORTS-1:0]                   waiting;
+  dzh_verdict_t [NUM_ORDER_PORTS-1:0]                   last_verdict;
+  dzh_tcp_rx_t  [NUM_ORDER_PORTS-1:0]                   segment;
+  logic         [NUM_ORDER_PORTS-1:0][NUM_SESSIONS-1:0] match;
+  dzh_tcp_rx_t  [NUM_ORDER_PORTS-1:0]                   matched;
 
   for (genvar o = 0; o < NUM_ORDER_PORTS; o++) begin : g_rx
+    logic verdict_now;
+    logic verdict_before;
+    logic verdict_waiting;
+
+    // When the window is in the last beat of a short frame, as at 25G, the verdict comes with
+    // the TCP fields or one cycle ahead of them, so both are matched against the new segment.
+    assign verdict_now = rx_tcp[o].valid && rx_verdict[o].valid &&
+        rx_verdict[o].frame_id == rx_tcp[o].frame_id;
+    assign verdict_before = rx_tcp[o].valid && last_verdict[o].valid &&
+        last_verdict[o].frame_id == rx_tcp[o].frame_id;
+    assign verdict_waiting = waiting[o].valid && rx_verdict[o].valid &&
+        rx_verdict[o].frame_id == waiting[o].frame_id;
+
     always_ff @(posedge clk) begin
       if (rst) begin
         waiting[o].valid <= 1'b0;
+        last_verdict[o].valid <= 1'b0;
         segment[o].valid <= 1'b0;
         matched[o].valid <= 1'b0;
         match[o] <= '0;
       end else begin
+        last_verdict[o] <= rx_verdict[o];
+
         if (rx_tcp[o].valid) begin
           waiting[o] <= rx_tcp[o];
-        end else if (rx_verdict[o].valid && rx_verdict[o].frame_id == waiting[o].frame_id) begin
+          waiting[o].valid <= !verdict_now && !verdict_before;
+        end else if (verdict_waiting) begin
           waiting[o].valid <= 1'b0;
         end
 
-        segment[o] <= waiting[o];
-        segment[o].valid <= waiting[o].valid && rx_verdict[o].valid && rx_verdict[o].good &&
-            rx_verdict[o].frame_id == waiting[o].frame_id;
+        if (verdict_now || verdict_before) begin
+          segment[o] <= rx_tcp[o];
+          segment[o].valid <= verdict_now ? rx_verdict[o].good : last_verdict[o].good;
+        end else begin
+          segment[o] <= waiting[o];
+          segment[o].valid <= verdict_waiting && rx_verdict[o].good;
+        end
 
         matched[o] <= segment[o];
         for (int s = 0; s < NUM_SESSIONS; s++) begin

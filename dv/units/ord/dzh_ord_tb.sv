@@ -80,10 +80,10 @@ module dzh_ord_tb;
   endfunction
 
   bit          generating;
-  bit          segment_pending;
   int          segment_port;
   dzh_tcp_rx_t segment;
   bit          segment_good;
+  longint      segment_tcp_due;
   longint      segment_verdict_due;
   longint      txi_first_take;
 
@@ -1188,10 +1188,8 @@ module dzh_ord_tb;
           end
         end
       end
-      if (segment_pending) begin
+      if (cycle + 1 == segment_tcp_due) begin
         u_rxinfo.tcp[segment_port] <= segment;
-        segment_pending <= 1'b0;
-        segment_verdict_due <= cycle + 3;
       end
       if (cycle + 1 == segment_verdict_due) begin
         u_rxinfo.verdict[segment_port] <= '{
@@ -2087,8 +2085,11 @@ module dzh_ord_tb;
     segment.payload_len = '0;
     segment_port = NUM_FEED_PORTS + ss.order_port;
     segment_good = good;
-    segment_pending = 1'b1;
-    repeat (8) @(posedge clk);
+
+    // the verdict of a short frame at 25G can come one cycle ahead of its TCP fields
+    segment_tcp_due = cycle + 3;
+    segment_verdict_due = segment_tcp_due - 1 + longint'($urandom_range(4));
+    repeat (12) @(posedge clk);
   endtask
 
   task automatic ack_test();
@@ -2741,7 +2742,7 @@ module dzh_ord_tb;
     generating = 1'b0;
     next_order_id = 0;
     next_host_id = 0;
-    segment_pending = 1'b0;
+    segment_tcp_due = -1;
     segment_verdict_due = -1;
     for (int p = 0; p < NUM_FEED_PORTS; p++) next_frame_id[p] = $urandom_range(0, 65535);
     clear_model();

@@ -135,6 +135,8 @@ the synthesis or layout target named.
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
 | Order delayed by a host frame | at most 72 cycles against a longest host frame of 77 cycles | `ord_host_delay` |
 | Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
+| Raw host frames on all six TX ports at once, 1 to 256 bytes, two in five at a multiple of 64 bytes or one past it | 448 frames per port at 25G and at 10G, every byte checked on the wire, none lost, doubled, aborted or underrun, up to 3 ports sending at once at 25G | `host_frames_all_ports_25g`, `host_frames_all_ports_10g` |
+| Session host frames beside orders and raw frames, with window and wrong-port refusals, holds and exchange ACKs | 238 orders, 280 session frames sent, 72 refused, 27 releases and 22 ACKs at 25G/25G, and 246, 281, 72, 27 and 22 at 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25`, `host_frames_mixed_f25o10` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
 | Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason that the ports can produce for a decision reached (REJ_NO_STATE cannot be, see `doc/interface/risk.rst`) | `large_random` |

@@ -5,6 +5,7 @@ PNR_TARGET  ?= finish
 NUM_CORES   ?= 4
 GATE_JOBS   ?= 2
 GATE_ABC    ?= speed
+GATE_INSTANCES ?=
 
 .PHONY: synth pnr pnr-report gate $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -24,4 +25,5 @@ pnr-report:
 
 # gate-level simulation of the small build, outside CI
 gate:
-	TMPDIR=/tmp $(PYTHON) dv/gate/gate.py --jobs $(GATE_JOBS) --abc $(GATE_ABC)
+	TMPDIR=/tmp $(PYTHON) dv/gate/gate.py --jobs $(GATE_JOBS) --abc $(GATE_ABC) \
+	  $(addprefix --instance ,$(GATE_INSTANCES))

@@ -24,6 +24,7 @@ LIBERTY = [
 ]
 VERILOG = ["AO", "OA", "SIMPLE", "INVBUF"]
 # modelled elsewhere: the flop in dzh_asap7_seq.v and the macros in fakeram7_models.v
+FLOP = "DFFHQx4_ASAP7_75t_R"
 OTHER = re.compile(r"^(DFFHQx4_ASAP7_75t_R|fakeram7_\w+)$")
 INSTANCE = re.compile(r"^\s*([A-Za-z][A-Za-z0-9_]*_ASAP7_75t_R|fakeram7_\w+)\s+\S+\s*\(\s*$", re.M)
 GROUP = re.compile(r"\b(cell|pin)\s*\(\s*\"?([A-Za-z0-9_]+)\"?\s*\)\s*\{")
@@ -131,17 +132,19 @@ def substitute(function, pins):
     return " ".join(words)
 
 
-def inline(source, target, cells):
-    """Copy a netlist with every combinational cell replaced by assigns of its outputs."""
+def inline(source, target, cells, flops=False):
+    """Copy a netlist with every combinational cell replaced by assigns of its outputs.
+
+    With flops, each DFFHQx4 becomes a register of its own, written in an always block.
+    """
     replaced = 0
     with open(source) as reader, open(target, "w") as writer:
         lines = iter(reader)
         for line in lines:
             match = INSTANCE.match(line)
-            if not match or match.group(1) not in cells:
+            if not match or (match.group(1) not in cells and not (flops and match.group(1) == FLOP)):
                 writer.write(line)
                 continue
-            inputs, outputs = cells[match.group(1)]
             pins = {}
             for pin_line in lines:
                 if pin_line.strip() == ");":
@@ -150,10 +153,15 @@ def inline(source, target, cells):
                 if not pin:
                     raise ValueError(f"{source}: cannot read '{pin_line.strip()}'")
                 pins[pin.group(1)] = pin.group(2).strip()
-            for output, function in outputs.items():
+            replaced += 1
+            if match.group(1) == FLOP:
+                state = f"flop_{replaced}"
+                writer.write(f"  reg {state};\n  always @(posedge {pins['CLK']} ) {state} <= {pins['D']} ;\n"
+                             f"  assign {pins['Q']} = {state};\n")
+                continue
+            for output, function in cells[match.group(1)][1].items():
                 if pins.get(output):
                     writer.write(f"  assign {pins[output]} = {substitute(function, pins)};\n")
-            replaced += 1
     return replaced
 
 

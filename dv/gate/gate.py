@@ -4,8 +4,10 @@ import argparse
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -14,21 +16,89 @@ SYN_DIR = ROOT / "build" / "syn-small"
 FAST_DIR = ROOT / "build" / "syn-small-fast"
 OUT = ROOT / "build" / "gate"
 NETLIST = OUT / "dzh_t2t_small.v"
-CELL_LIBS = ["AO", "OA", "SIMPLE", "INVBUF"]
+ASSIGN_NETLIST = OUT / "dzh_t2t_small_assign.v"
+REG_NETLIST = OUT / "dzh_t2t_small_reg.v"
 SEQ_LIB = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 CELL = re.compile(r"^  ([A-Za-z0-9_]+) \S+ +\($", re.M)
 
+sys.path.insert(0, str(GATE))
+sys.path.insert(0, str(ROOT / "scripts"))
+import cell_models  # noqa: E402
+import run_tests  # noqa: E402
 
-def cell_models():
+
+class MemoryWatch:
+    """Sum the resident memory of a process session, keep the peak and kill it above a limit."""
+
+    def __init__(self, limit_gb):
+        self.limit = limit_gb * 1e9
+        self.peak = 0
+        self.killed = False
+        self.session = None
+        self.done = threading.Event()
+        self.page = os.sysconf("SC_PAGE_SIZE")
+
+    def resident(self):
+        total = 0
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit():
+                continue
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+                if int(fields[3]) != self.session:
+                    continue
+                with open(f"/proc/{entry}/statm") as handle:
+                    total += int(handle.read().split()[1]) * self.page
+            except (OSError, IndexError, ValueError):
+                continue
+        return total
+
+    def watch(self):
+        while not self.done.wait(1.0):
+            total = self.resident()
+            self.peak = max(self.peak, total)
+            if total > self.limit and not self.killed:
+                self.killed = True
+                os.killpg(self.session, signal.SIGKILL)
+
+    def run(self, command, timeout=None, **options):
+        """Run a command in its own session; return its exit code, or "timeout"."""
+        process = subprocess.Popen(command, start_new_session=True, **options)
+        self.session = process.pid
+        self.done.clear()
+        watcher = threading.Thread(target=self.watch, daemon=True)
+        watcher.start()
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = "timeout"
+        self.done.set()
+        watcher.join()
+        return code
+
+    def summary(self):
+        text = f"peak {self.peak / 1e9:.2f} GB"
+        if self.killed:
+            text += f", stopped above the limit of {self.limit / 1e9:.1f} GB"
+        return text
+
+
+def flop_model():
     stdcell = pathlib.Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
-    combinational = [next(stdcell.glob(f"asap7sc7p5t_{name}_RVT_TT_*.v")) for name in CELL_LIBS]
-    return combinational, stdcell / SEQ_LIB
+    return stdcell / SEQ_LIB
 
 
-def synthesize(jobs, abc):
-    status = subprocess.run([sys.executable, str(ROOT / "syn" / "synth.py"), "--build", "small",
-                             "--abc", abc, "--jobs", str(jobs)],
-                            cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
+def synthesize(jobs, abc, instances):
+    command = [sys.executable, str(ROOT / "syn" / "synth.py"), "--build", "small", "--abc", abc,
+               "--jobs", str(jobs)]
+    for name in instances:
+        command += ["--instance", name]
+    start = time.time()
+    status = subprocess.run(command, cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
+    print(f"synthesis: {time.time() - start:.0f} s", flush=True)
     # a path that misses the clock does not stop a functional run
     if status.returncode not in (0, 1):
         raise SystemExit("synthesis of the small build did not complete")
@@ -63,35 +133,93 @@ def assemble():
     return cells, units_found
 
 
-def run_verilator(jobs, timeout):
+def flatten():
+    """Write the netlist with its cells as assigns, for Icarus, and with its flops as registers
+    too, for Verilator, after checking the cell functions against the platform's models."""
+    library = cell_models.library()
+    used = cell_models.write_models([NETLIST], OUT / "dzh_asap7_cells.v")
+    if not cell_models.check(OUT / "dzh_asap7_cells.v", used):
+        raise SystemExit("the Liberty functions differ from the platform's cell models")
+    cells = {name: library[name] for name in used}
+    replaced = cell_models.inline(NETLIST, ASSIGN_NETLIST, cells)
+    print(f"netlist {ASSIGN_NETLIST.relative_to(ROOT)}: {replaced:,} cells of {len(used)} kinds "
+          "written as assigns", flush=True)
+    # Verilator's inlining of the 124,844 flop instances had not finished after 20 minutes
+    replaced = cell_models.inline(NETLIST, REG_NETLIST, cells, flops=True)
+    print(f"netlist {REG_NETLIST.relative_to(ROOT)}: {replaced:,} cells and flops written as "
+          "assigns and registers", flush=True)
+
+
+def run_verilator(jobs, timeout, limit):
+    """Build and run gate_main_path as make test would, but compile the model at -O0."""
+    test = run_tests.read_lists([GATE / "gate.tests"])[0]
+    obj = OUT / "tests" / test.key()
+    obj.mkdir(parents=True, exist_ok=True)
+    run_dir = OUT / "tests" / "run" / test.name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    build_log = obj / "build.log"
+    sim_log = run_dir / "sim.log"
+    command = ["verilator", "+define+DZH_BUILD_SMALL", *run_tests.VERILATOR_FLAGS, "--Mdir", str(obj),
+               "--top-module", test.top, "-o", "sim", "-f", test.flist]
+    environment = dict(os.environ, OBJCACHE="")
+    environment.pop("MAKEFLAGS", None)
+    environment.pop("MFLAGS", None)
+    verilate_watch = MemoryWatch(limit)
+    compile_watch = MemoryWatch(limit)
+    run_watch = MemoryWatch(limit)
     start = time.time()
-    status = subprocess.run(
-        [sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--list", str(GATE / "gate.tests"),
-         "--out", "build/gate/tests", "--jobs", str(jobs), "--timeout", str(timeout)], cwd=ROOT)
-    print(f"verilator: {time.time() - start:.0f} s", flush=True)
-    return status.returncode == 0
+    with open(build_log, "w") as handle:
+        code = verilate_watch.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        verilated = time.time()
+        if code == 0 and not verilate_watch.killed:
+            # at -O1 gcc takes about 40 s for each of the model's 300 files, at -O0 a few seconds
+            make = ["make", f"-j{jobs}", "-C", str(obj), "-f", f"V{test.top}.mk",
+                    "OPT_FAST=-O0", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0", "default"]
+            code = compile_watch.run(make, cwd=ROOT, env=environment, stdout=handle,
+                                     stderr=subprocess.STDOUT)
+    compiled = time.time()
+    passed = False
+    log = build_log
+    if code == 0 and not compile_watch.killed and (obj / "sim").exists():
+        log = sim_log
+        plusargs = [word.replace("$ROOT", str(ROOT)) for word in test.plusargs]
+        with open(sim_log, "w") as handle:
+            code = run_watch.run([str(obj / "sim"), "+verilator+rand+reset+2", "+verilator+seed+1",
+                                  f"+root={ROOT}", f"+out={run_dir}", *plusargs], timeout=timeout,
+                                 cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        text = sim_log.read_text(errors="replace")
+        passed = (code == 0 and not run_watch.killed and "TEST PASSED" in text
+                  and not run_tests.BAD.search(text))
+    print(f"verilator: verilate {verilated - start:.0f} s ({verilate_watch.summary()}), "
+          f"compile {compiled - verilated:.0f} s ({compile_watch.summary()}), "
+          f"run {time.time() - compiled:.0f} s ({run_watch.summary()}), "
+          f"{test.name} {'passed' if passed else 'FAILED, see ' + str(log.relative_to(ROOT))}",
+          flush=True)
+    return passed
 
 
-def run_icarus(timeout):
-    combinational, sequential = cell_models()
-    sources = [GATE / "dzh_gate_reset_tb.sv", NETLIST, *sorted(GATE.glob("fakeram7_*.v")),
-               *combinational, sequential]
+def run_icarus(timeout, limit):
+    sources = [GATE / "dzh_gate_reset_tb.sv", ASSIGN_NETLIST, *sorted(GATE.glob("fakeram7_*.v")),
+               flop_model()]
     image = OUT / "reset.vvp"
     log = OUT / "reset.log"
+    compile_watch = MemoryWatch(limit)
+    run_watch = MemoryWatch(limit)
     start = time.time()
     with open(log, "w") as handle:
-        status = subprocess.run(["iverilog", "-g2012", "-s", "dzh_gate_reset_tb", "-o", str(image),
-                                 *map(str, sources)], cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        code = compile_watch.run(["iverilog", "-g2012", "-s", "dzh_gate_reset_tb", "-o", str(image),
+                                  *map(str, sources)], cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
         compiled = time.time()
-        if status.returncode == 0:
-            try:
-                status = subprocess.run(["vvp", "-n", str(image)], cwd=ROOT, stdout=handle,
-                                        stderr=subprocess.STDOUT, timeout=timeout)
-            except subprocess.TimeoutExpired:
+        if code == 0 and not compile_watch.killed:
+            code = run_watch.run(["vvp", "-n", str(image)], timeout=timeout, cwd=ROOT, stdout=handle,
+                                 stderr=subprocess.STDOUT)
+            if code == "timeout":
                 handle.write("TIMEOUT\n")
     text = log.read_text(errors="replace")
-    passed = status.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    print(f"icarus: compile {compiled - start:.0f} s, run {time.time() - compiled:.0f} s, "
+    passed = (code == 0 and not run_watch.killed and "TEST PASSED" in text
+              and "TEST FAILED" not in text)
+    print(f"icarus: compile {compiled - start:.0f} s ({compile_watch.summary()}), "
+          f"run {time.time() - compiled:.0f} s ({run_watch.summary()}), "
           f"{'passed' if passed else 'FAILED, see ' + str(log.relative_to(ROOT))}", flush=True)
     return passed
 
@@ -100,24 +228,30 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=7200, help="seconds per simulation")
+    parser.add_argument("--memory", type=float, default=9.5,
+                        help="GB of resident memory at which a simulator build or run is stopped")
     parser.add_argument("--only", choices=["verilator", "icarus"], help="run one simulator")
     parser.add_argument("--no-synth", action="store_true", help="use the netlists as they are")
     parser.add_argument("--abc", choices=["speed", "fast"], default="speed",
                         help="ABC script of the synthesis step")
+    parser.add_argument("--instance", action="append", default=[],
+                        help="synthesize only this unit instance again, by its netlist name "
+                             "(repeatable), and join it to the netlists of the others as they are")
     args = parser.parse_args()
 
     if not args.no_synth:
-        synthesize(args.jobs, args.abc)
+        synthesize(args.jobs, args.abc, args.instance)
     cells, units_found = assemble()
     if units_found == 0:
         raise SystemExit("the netlist holds no unit instance")
+    flatten()
 
-    # one simulator at a time, because each front end takes about 10 GB on this netlist
+    # one simulator at a time, to stay within the memory limit
     results = {}
-    if args.only in (None, "icarus"):
-        results["icarus"] = run_icarus(args.timeout)
     if args.only in (None, "verilator"):
-        results["verilator"] = run_verilator(args.jobs, args.timeout)
+        results["verilator"] = run_verilator(args.jobs, args.timeout, args.memory)
+    if args.only in (None, "icarus"):
+        results["icarus"] = run_icarus(args.timeout, args.memory)
     for name, passed in results.items():
         print(f"{name}: {'passed' if passed else 'FAILED'}")
     return 0 if all(results.values()) else 1

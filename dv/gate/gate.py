@@ -4,6 +4,7 @@ import argparse
 import os
 import pathlib
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -121,7 +122,11 @@ def assemble():
     if fast:
         print(f"fast ABC mapping: {', '.join(fast)}", flush=True)
     OUT.mkdir(parents=True, exist_ok=True)
-    text = "".join(part.read_text() for part in parts)
+    # Each unit drives the slices of a shared bus (csr.rdata, for one) that belong to the other
+    # units with its tie-low cell, so the top-level nets are wired-OR. As plain wires Verilator
+    # keeps one driver of each bit and the CSR reads return 0.
+    top_text = re.sub(r"^  wire ", "  wor ", parts[0].read_text(), flags=re.M)
+    text = top_text + "".join(part.read_text() for part in parts[1:])
     NETLIST.write_text(text)
     cells = {}
     for name in CELL.findall(text):
@@ -161,9 +166,12 @@ def run_verilator(jobs, timeout, limit):
     sim_log = run_dir / "sim.log"
     command = ["verilator", "+define+DZH_BUILD_SMALL", *run_tests.VERILATOR_FLAGS, "--Mdir", str(obj),
                "--top-module", test.top, "-o", "sim", "-f", test.flist]
-    environment = dict(os.environ, OBJCACHE="")
+    environment = dict(os.environ)
     environment.pop("MAKEFLAGS", None)
     environment.pop("MFLAGS", None)
+    if shutil.which("ccache"):
+        environment.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1")
+        environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     verilate_watch = MemoryWatch(limit)
     compile_watch = MemoryWatch(limit)
     run_watch = MemoryWatch(limit)

@@ -24,8 +24,10 @@ CELL = re.compile(r"^  ([A-Za-z0-9_]+) \S+ +\($", re.M)
 
 sys.path.insert(0, str(GATE))
 sys.path.insert(0, str(ROOT / "scripts"))
+sys.path.insert(0, str(ROOT / "syn"))
 import cell_models  # noqa: E402
 import run_tests  # noqa: E402
+import synth  # noqa: E402
 
 
 class MemoryWatch:
@@ -122,11 +124,7 @@ def assemble():
     if fast:
         print(f"fast ABC mapping: {', '.join(fast)}", flush=True)
     OUT.mkdir(parents=True, exist_ok=True)
-    # Each unit drives the slices of a shared bus (csr.rdata, for one) that belong to the other
-    # units with its tie-low cell, so the top-level nets are wired-OR. As plain wires Verilator
-    # keeps one driver of each bit and the CSR reads return 0.
-    top_text = re.sub(r"^  wire ", "  wor ", parts[0].read_text(), flags=re.M)
-    text = top_text + "".join(part.read_text() for part in parts[1:])
+    text = "".join(part.read_text() for part in parts)
     NETLIST.write_text(text)
     cells = {}
     for name in CELL.findall(text):
@@ -136,6 +134,57 @@ def assemble():
     print(f"netlist {NETLIST.relative_to(ROOT)}: {sum(cells.values()):,} cells and macros, "
           f"{len(units)} unit instances", flush=True)
     return cells, units_found
+
+
+def release_ties(source, target):
+    """Copy a joined netlist with every output bit that a unit ties low driven by z instead.
+
+    Each unit drives the slices of a shared bus (csr.rdata, for one) that belong to other units
+    from its tie-low cell. Verilator keeps only one of several drivers of a net, and wor does not
+    change that, but it resolves z drivers, and a net with no other driver reads 0.
+    """
+    released = 0
+    module = []
+    with open(source) as reader, open(target, "w") as writer:
+        for line in reader:
+            module.append(line)
+            if line.startswith("endmodule"):
+                released += release_module(module, writer)
+                module = []
+        writer.writelines(module)
+    return released
+
+
+def release_module(lines, writer):
+    widths = {}
+    outputs = set()
+    ties = set()
+    for number, line in enumerate(lines):
+        match = synth.DECLARATION.match(line)
+        if match:
+            high, low, name = match.groups()
+            widths[name] = (high, low) if high is not None else (None, None)
+            if line.split()[0] == "output":
+                outputs.add(name)
+        elif line.lstrip().startswith("TIELOx1_ASAP7_75t_R"):
+            ties.add(synth.TIE_PIN.match(lines[number + 1]).group(1))
+    released = 0
+    for line in lines:
+        match = synth.ASSIGN.match(line)
+        if not match or not ties:
+            writer.write(line)
+            continue
+        left = synth.expand(match.group(1), widths)
+        right = synth.expand(match.group(2), widths)
+        if not any(bit.split(" [")[0] in outputs and value in ties for bit, value in zip(left, right)):
+            writer.write(line)
+            continue
+        for bit, value in zip(left, right):
+            if bit.split(" [")[0] in outputs and value in ties:
+                value = "1'bz"
+                released += 1
+            writer.write(f"  assign {bit} = {value} ;\n")
+    return released
 
 
 def flatten():
@@ -150,7 +199,9 @@ def flatten():
     print(f"netlist {ASSIGN_NETLIST.relative_to(ROOT)}: {replaced:,} cells of {len(used)} kinds "
           "written as assigns", flush=True)
     # Verilator's inlining of the 124,844 flop instances had not finished after 20 minutes
-    replaced = cell_models.inline(NETLIST, REG_NETLIST, cells, flops=True)
+    released = release_ties(NETLIST, OUT / "dzh_t2t_small_released.v")
+    print(f"{released:,} tied output bits released to z for Verilator", flush=True)
+    replaced = cell_models.inline(OUT / "dzh_t2t_small_released.v", REG_NETLIST, cells, flops=True)
     print(f"netlist {REG_NETLIST.relative_to(ROOT)}: {replaced:,} cells and flops written as "
           "assigns and registers", flush=True)
 

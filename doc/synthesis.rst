@@ -1041,12 +1041,26 @@ Gate-level simulation
 
 ``make gate`` synthesizes the small build with ``syn/synth.py --build small``, joins the top-level
 netlist and the netlists of its unit instances into ``build/gate/dzh_t2t_small.v`` and simulates
-it with Icarus and then Verilator. The netlist has no delays. ``make gate GATE_ABC=fast``
+it with Verilator and then Icarus. The netlist has no delays. ``make gate GATE_ABC=fast``
 maps with ``syn/abc_fast.script`` instead (one ``&nf`` mapping pass, without the rounds of
 restructuring, buffering and sizing of the speed script) into ``build/syn-small-fast``. An instance
 without a netlist of the speed script in ``build/syn-small`` is taken from there, and the script
 names every such instance. The fast netlists serve simulation only, because their timing is far
 from that of the speed script (``g_venue_0_u_feed`` reports -48,855.2 ps).
+
+Each unit is synthesized with the whole of every shared bus on its ports, such as ``csr.rdata``,
+and drives the slices that belong to other units from its tie-low cell, so a top-level net can
+have the real driver and several ties. Verilator keeps only one driver of such a net, whether it
+is declared ``wire`` or ``wor``. In the Verilator copy every output bit that a unit ties low is
+therefore driven with z instead (25,529 bits in the current netlist). Verilator resolves the z
+drivers, and a net with no other driver reads 0, the value of the tie. Icarus resolves a 1 from
+the real driver against a tie to X, which only adds X, so its copy keeps the ties.
+
+``GATE_INSTANCES`` names unit instances to synthesize again, for example
+``make gate GATE_ABC=fast GATE_INSTANCES=dzh_t2t_u_ord`` after a change to dzh_ord. The top level
+is synthesized again if any source is newer than its netlist, the named instances are synthesized
+again, and the netlists of the other instances are joined as they are. Their RTL must therefore be
+unchanged since they were synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -1055,6 +1069,10 @@ from that of the speed script (``g_venue_0_u_feed`` reports -48,855.2 ps).
    * - Simulator
      - Test
      - Passes when
+   * - Verilator
+     - ``gate_main_path`` of ``dv/gate/gate.tests``, the top-level testbench with
+       ``+test=main_path``.
+     - The test prints ``TEST PASSED``, as in ``make test``.
    * - Icarus Verilog 13
      - ``dzh_gate_reset_tb``. Every flop and RAM word starts at X. ``core_rst`` is held for
        32 core cycles and each ``rx_rst`` for 16 cycles of its receive clock, with every input
@@ -1063,17 +1081,35 @@ from that of the speed script (``g_venue_0_u_feed`` reports -48,855.2 ps).
        signals of the AXI4-Lite port, ``s_axis_txi_tready`` and the ``tvalid`` of the four
        master streams are known, and so is ``s_axil_rdata`` while ``s_axil_rvalid`` is
        asserted.
-   * - Verilator
-     - ``gate_main_path`` of ``dv/gate/gate.tests``, the top-level testbench with
-       ``+test=main_path``.
-     - The test prints ``TEST PASSED``, as in ``make test``.
 
-The combinational cells are the TT Verilog models of the AO, OA, SIMPLE and INVBUF libraries in
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``. Icarus takes the SEQ model of the same folder,
-whose primitives carry X. Verilator cannot read primitives, so ``DFFHQx4_ASAP7_75t_R``, the only
-flop that synthesis uses, has a plain model in ``dv/gate/dzh_asap7_seq.v``. The fakeram macros
-take the models in ``dv/gate/fakeram7_models.v``, because the platform's models are black boxes or
-drive X on ``rd_out`` while ``ce_in`` is low, where ``dzh_ram_sp`` expects the read data to hold.
+Cell models
+^^^^^^^^^^^
+
+The combinational cells are modelled from the ``function`` attributes of the TT RVT Liberty files
+of the AO, OA, SIMPLE and INVBUF libraries in ``$FLOW_HOME/platforms/asap7/lib/NLDM``.
+``dv/gate/cell_models.py`` writes a model of every cell kind in the netlist
+(``build/gate/dzh_asap7_cells.v``, 40 kinds in the current netlist) and compares each one in
+Icarus with the platform's TT Verilog model in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``,
+over every combination of 0, 1 and X on its inputs. ``make gate`` stops if any output differs.
+The netlist is then written again with each combinational cell replaced by assigns of its
+output functions (``build/gate/dzh_t2t_small_assign.v``), and Icarus simulates that copy with the
+TT SEQ model of ``DFFHQx4_ASAP7_75t_R``, the only flop that synthesis uses, whose primitives carry
+X. Because the two models agree on X at every input, the copy starts from X exactly as the
+instance netlist would.
+
+Verilator cannot read primitives, and its inlining step is slow on flop instances. It took 36 of
+the 99 s of Verilating ``u_host`` alone (16,994 flops) and had not finished on the whole netlist
+after 20 minutes. A second copy (``build/gate/dzh_t2t_small_reg.v``) therefore also writes each
+flop as a register of its own, loaded on the rising edge of its clock pin.
+
+The fakeram macros take the models in ``dv/gate/fakeram7_models.v`` in both simulators, because
+the platform's models are black boxes or drive X on ``rd_out`` while ``ce_in`` is low, where
+``dzh_ram_sp`` expects the read data to hold.
+
+The Verilator build uses the flags of ``make test`` without coverage, but the model is compiled
+at ``-O0``, because at ``-O1`` gcc takes about 40 s for each of the model's 300 files. Every
+Verilator and Icarus step runs in its own process group, and ``dv/gate/gate.py`` stops a step
+whose processes together hold more than 9.5 GB (``--memory``) and reports the peak of each step.
 
 Results
 ^^^^^^^
@@ -1095,6 +1131,17 @@ fast mapping. ``u_ts_unit``, ``g_venue_0_u_trig``, ``g_port_0_u_mac_rx`` and the
 the feed, the parsers and the other MACs are from the first run, whose RTL those units share. The
 joined netlist holds 1,020,610 cells and macros in 19 unit instances.
 
+The third run used the current RTL, synthesized whole by
+``syn/synth.py --build small --abc fast --jobs 2``, so every instance has the fast mapping. The
+joined netlist holds 1,076,476 cells and macros in 19 unit instances: 951,576 combinational cells
+of 40 kinds, 124,844 flops and 56 macros. ``u_ord`` has 198,196 cells, ``u_risk_unit`` 180,740,
+``g_venue_0_u_feed`` 173,330, ``g_venue_0_u_trig`` 117,421, ``u_host`` 93,828 and
+``g_venue_0_u_book_unit`` 90,985. The cell check found no difference between the Liberty
+functions and the platform's models in any of the 40 kinds. Icarus ran beside the failed
+Verilator simulation, each on one of two cores. The Icarus reset test was not run again after the
+Verilator copy was changed to release the ties, because that change does not touch the Icarus
+copy.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 40 38
@@ -1109,10 +1156,27 @@ joined netlist holds 1,020,610 cells and macros in 19 unit instances.
    * - Icarus, second run, ``dv/gate/gate.py --no-synth --only icarus``
      - Passes. Every checked output is known in each of the 2,000 cycles after reset.
      - Compile 204 s, run 862 s, peak 10.0 GB
-   * - Verilator, ``dv/gate/gate.py --no-synth --only verilator``
+   * - Verilator, second run, the cell instances with the platform's models
      - Not run. The build was stopped during Verilation after 11 minutes at 9.3 GB, so the
        test never started.
      - Stopped to keep within the memory of the shared machine
+   * - Verilator, third run, the combinational cells as assigns and the flops as instances
+     - Not run. Verilation was stopped after 22.8 minutes, still in the inlining step.
+     - Stopped at 6.6 GB, with the peak of the run at 6.8 GB
+   * - Verilator, third run, the flops as registers and the top-level nets as plain wires
+     - Failed. ``ERROR @33006 book sweep: 2080 reads 00000000 after 2000 polls``. Verilator
+       reported 2,856 ``MULTIDRIVEN`` warnings on the top-level ``csr.rdata`` bits, which every
+       unit but the owner ties low. The simulation was stopped after 21 minutes.
+     - Verilation 680 s (peak 8.39 GB), compile 23 minutes with 25 model files at ``-O1`` and
+       the rest at ``-O0`` (peak 2.14 GB at ``-O0``), simulation 74 MB
+   * - Verilator, third run, ``dv/gate/gate.py --no-synth --only verilator``
+     - Passes. ``gate_main_path`` prints ``TEST PASSED`` after 46 us of simulated time, with one
+       order sent and accepted and 14,821 words generated per port, as in the RTL run.
+     - Verilation 567 s (peak 8.40 GB), compile 490 s (peak 2.18 GB), simulation 177 s
+       (peak 0.10 GB)
+   * - Icarus, third run, the Icarus step of ``dv/gate/gate.py`` on the join with plain wires
+     - Passes. Every checked output is known in each of the 2,000 cycles after reset.
+     - Compile 252 s (peak 6.86 GB), run 485 s (peak 2.09 GB)
 
 Synthesis run time
 ^^^^^^^^^^^^^^^^^^
@@ -1159,3 +1223,10 @@ of 13 to 16.
 The speed-script run of ``g_port_0_u_parser`` (26,312 gates into ABC) was stopped after 18
 minutes of wall time in ABC. The fast mapping of the remaining twelve instances took 78 to 498 s each
 (``g_venue_0_u_feed``, 104,648 gates into ABC, was the longest).
+
+For the third gate-level run, the fast mapping of the whole small build
+(``syn/synth.py --build small --abc fast --jobs 2``) took 1,279 s of wall time, with a peak of
+3.0 GB in the timing of the whole design. ``u_ord`` alone
+(``syn/synth.py --build small --abc fast --instance dzh_t2t_u_ord``) took 264 s: 14 s for the top
+level, 211 s in Yosys and 38 s in OpenSTA, with a peak of 867 MB, and gave the same netlist.
+Joining the netlists, checking the cell models and writing the two copies takes a further 77 s.

@@ -23,7 +23,7 @@ LIBERTY = [
     "asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz",
 ]
 VERILOG = ["AO", "OA", "SIMPLE", "INVBUF"]
-# modelled elsewhere: the flop in dzh_asap7_seq.v and the macros in fakeram7_models.v
+# the flop becomes a register or takes the SEQ model, the macros take fakeram7_models.v
 FLOP = "DFFHQx4_ASAP7_75t_R"
 OTHER = re.compile(r"^(DFFHQx4_ASAP7_75t_R|fakeram7_\w+)$")
 INSTANCE = re.compile(r"^\s*([A-Za-z][A-Za-z0-9_]*_ASAP7_75t_R|fakeram7_\w+)\s+\S+\s*\(\s*$", re.M)

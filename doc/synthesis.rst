@@ -1192,8 +1192,10 @@ fast mapping. ``u_ts_unit``, ``g_venue_0_u_trig``, ``g_port_0_u_mac_rx`` and the
 the feed, the parsers and the other MACs are from the first run, whose RTL those units share. The
 joined netlist holds 1,020,610 cells and macros in 19 unit instances.
 
-The third run used the current RTL, synthesized whole by
+The third run used the RTL of this release before the host TX buffers of dzh_ord moved into one
+RAM and before the ACK fix of the session logic, both inside ``u_ord``, synthesized whole by
 ``syn/synth.py --build small --abc fast --jobs 2``, so every instance has the fast mapping. The
+netlist of the current ``u_ord`` has not been simulated at gate level. The
 joined netlist holds 1,076,476 cells and macros in 19 unit instances: 951,576 combinational cells
 of 40 kinds, 124,844 flops and 56 macros. ``u_ord`` has 198,196 cells, ``u_risk_unit`` 180,740,
 ``g_venue_0_u_feed`` 173,330, ``g_venue_0_u_trig`` 117,421, ``u_host`` 93,828 and

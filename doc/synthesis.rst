@@ -702,6 +702,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 41.7
      - 7,367
+   * - dzh_ord, port block
+     - ``u_ord_g_port_0_u_port``, large build
+     - 4,496
+     - 430.9
+     - 1.2
+     - 558.8
+     - 26.5
+     - 1,196.1
+     - 26.1
+     - 0
+     - 41.8
+     - 8,155
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -721,6 +733,11 @@ by ``make pnr-report``:
 * dzh_pcs_tx: ``make pnr PNR_UNIT=g_port_0_u_pcs_tx NUM_CORES=4``, after
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_tx`` (1,721.9 ps before placement). Its worst
   setup path at both corners runs from the ``rst`` input to the ``tx.ready`` output.
+* dzh_ord port block: ``make pnr PNR_UNIT=u_ord_g_port_0_u_port NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`` (1,186.2 ps before
+  placement), at the 0.8 % utilisation of ``syn/config.mk``. Its worst setup path runs from the
+  ``host_desc`` input to the ``alloc_seq`` output, and most of its run time is the detailed route
+  of a die sized for its 9,859 pins.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1024,6 +1041,15 @@ dzh_risk_session is over the size at full size and is given as a block of the sm
 two sessions and one order port in place of eight and two. Its stages and field widths are those
 of the large build, but the session multiplexers are narrower, so its timing is better than that
 of the large build.
+
+Block layouts
+^^^^^^^^^^^^^
+
+Two blocks have been laid out, each after its ``syn/synth.py --block`` run with ``make pnr`` and
+4 threads. ``u_ord_g_port_0_u_port`` meets every sign-off criterion (see Results). The layout of
+``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis. After the clock tree, 922 endpoints
+missed hold by up to 198 ps, and the repair stopped at the flow's buffer limit with 3,058 hold
+buffers placed and 45.0 ps of hold still missing. No other block has been laid out.
 
 Logic outside the blocks
 ^^^^^^^^^^^^^^^^^^^^^^^^

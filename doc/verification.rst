@@ -893,7 +893,7 @@ without coverage, so its total CPU time is not known.
 Results
 ~~~~~~~
 
-``make coverage`` after a complete ``make test`` of this release (244 passed, one known) reports
-98.3 % of the RTL's lines (2,988 of 3,041) and 96.6 % of its branches (1,824 of 1,888), with 66 of
+``make coverage`` after a complete ``make test`` of this release (262 passed, one known) reports
+98.3 % of the RTL's lines (3,025 of 3,078) and 96.7 % of its branches (1,876 of 1,940), with 66 of
 68 cover point bins hit. ``ab_cg.case_cp.admit_drop`` is a known issue in
 ``dv/coverage/bins.known`` and ``reject_cg.reason_cp.no_state`` is excluded as unreachable.

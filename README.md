@@ -153,7 +153,7 @@ the synthesis or layout target named.
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
-| Code and cover point coverage over `make test` | 98.3 % of lines and 96.6 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
+| Code and cover point coverage over `make test` | 98.3 % of lines and 96.7 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
@@ -204,5 +204,5 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin. The dzh_ord port block meets sign-off, and the layout of the dzh_feed walker block (`u_feed.u_walk`, 13,284 cells) stopped in clock tree synthesis when hold repair reached the flow's buffer limit with 45.0 ps of hold still missing. No other block has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
-| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. |
+| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates the 18 tests added since (`make test` now runs 263, whose runs summed to 3,379 s in an 8-core run beside other jobs), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout and `make test-long`, took 20.8 minutes. |
 | Not run | The gate-level runs on the netlist of the current dzh_ord (`make gate GATE_ABC=fast GATE_INSTANCES=dzh_t2t_u_ord`), `make gate` end to end and with the speed script, and the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host (see Layout of the large units). |

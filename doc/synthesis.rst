@@ -1221,7 +1221,6 @@ joined netlist holds 1,020,610 cells and macros in 19 unit instances.
 The third run used the RTL of this release before the host TX buffers of dzh_ord moved into one
 RAM and before the ACK fix of the session logic, both inside ``u_ord``, synthesized whole by
 ``syn/synth.py --build small --abc fast --jobs 2``, so every instance has the fast mapping. The
-netlist of the current ``u_ord`` has not been simulated at gate level. The
 joined netlist holds 1,076,476 cells and macros in 19 unit instances: 951,576 combinational cells
 of 40 kinds, 124,844 flops and 56 macros. ``u_ord`` has 198,196 cells, ``u_risk_unit`` 180,740,
 ``g_venue_0_u_feed`` 173,330, ``g_venue_0_u_trig`` 117,421, ``u_host`` 93,828 and
@@ -1230,6 +1229,11 @@ functions and the platform's models in any of the 40 kinds. Icarus ran beside th
 Verilator simulation, each on one of two cores. The Icarus reset test was not run again after the
 Verilator copy was changed to release the ties, because that change does not touch the Icarus
 copy.
+
+The fourth run is of the current RTL. Only ``u_ord`` was synthesized again with the fast mapping
+(188 s), because no other unit's RTL has changed since the third run, and the join holds
+1,048,814 cells and macros in 19 unit instances. The cell check again found no difference in the
+40 kinds.
 
 .. list-table::
    :header-rows: 1
@@ -1266,6 +1270,12 @@ copy.
    * - Icarus, third run, the Icarus step of ``dv/gate/gate.py`` on the join with plain wires
      - Passes. Every checked output is known in each of the 2,000 cycles after reset.
      - Compile 252 s (peak 6.86 GB), run 485 s (peak 2.09 GB)
+   * - Verilator, fourth run, ``dv/gate/gate.py --abc fast --instance dzh_t2t_u_ord``
+     - Passes, as in the third run.
+     - Verilation 666 s (peak 8.20 GB), compile 286 s (peak 2.46 GB), simulation 103 s
+   * - Icarus, fourth run, the same command
+     - Passes. Every checked output is known in each of the 2,000 cycles after reset.
+     - Compile 104 s (peak 6.70 GB), run 236 s (peak 2.04 GB)
 
 Synthesis run time
 ^^^^^^^^^^^^^^^^^^

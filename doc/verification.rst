@@ -122,7 +122,7 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: the gate-level runs on the netlist of the current dzh_ord, the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host,
+Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host,
 and the cover points listed in ``dv/coverage/bins.known``. ``make test-long`` was run on this
 release's RTL before the reset of the TX scrambler state and of the AXI4-Lite write response. Its
 four runs that failed an RX timestamp check there were run again with the testbench's model of the

@@ -167,11 +167,8 @@ the synthesis or layout target named.
 | Layout of dzh_pcs_tx (18,918 cells) through route | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (4,496 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 558.8 and 26.5 ps at WC, 1,196.1 and 26.1 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
 
-The longer runs of `make test-long` below were made on this release's RTL, before the reset of the
-TX scrambler state and of the AXI4-Lite write response, which change no timing.
-`large25_latency_f25o10`, `large25_latency_f10o25`, `large25_backlog_f25o10_1000` and
-`large_latency_10g` were run again with the testbench's model of the RX FIFO reader, and pass with
-every RX timestamp as predicted and the same latency figures.
+The longer runs of `make test-long` below were made on this release's final RTL. All 10
+passed, in 48 minutes with four jobs, builds included.
 
 | Measure (`make test-long`) | Result | Source |
 |---|---|---|

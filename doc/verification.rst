@@ -122,11 +122,12 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*``
 
-Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host,
-and the cover points listed in ``dv/coverage/bins.known``. ``make test-long`` was run on the
-final RTL of this release, and its 10 tests pass. The testbench's model of the RX FIFO reader does not follow the bytes dropped by a lock loss inside a
-frame or the random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst empties the
-entries in the write pipeline.
+Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book,
+dzh_trig, dzh_risk, dzh_ord and dzh_host, and the cover points listed in ``dv/coverage/bins.known``.
+``make test-long`` was run on the final RTL of this release, and its 10 tests pass. The testbench's
+model of the RX FIFO reader does not follow the bytes dropped by a lock loss inside a frame or the
+random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst empties the entries in
+the write pipeline.
 
 Bus request counts
 ~~~~~~~~~~~~~~~~~~

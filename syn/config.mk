@@ -56,5 +56,9 @@ ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
 export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
 endif
 
+# timing repair before CTS and global route may insert more buffers than the flow's default
+export PRE_CTS_TCL          = $(DZH_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DZH_ROOT)/syn/pnr_repair.tcl
+
 # sign-off figures per corner, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(DZH_ROOT)/syn/pnr_final.tcl

@@ -25,22 +25,24 @@ Two builds ship from one top module, `dzh_t2t`: the large build (two venues, two
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | Specification of the ports, registers, tables, record formats and ordering rules |
-| `doc/architecture.rst` | Microarchitecture and latency budget |
-| `doc/verification.rst` | Test plan, Murphi models and how to run everything |
-| `doc/design_review.rst` | Design review findings, fixes and covering tests |
-| `doc/synthesis.rst` | Synthesis and timing flow |
+| Dezhou-T2T interface specification (`doc/interface.rst`) | Ports, registers, tables, record formats and ordering rules |
+| Dezhou-T2T microarchitecture (`doc/architecture.rst`) | Units, pipelines and latency budget |
+| Dezhou-T2T verification plan (`doc/verification.rst`) | Test plan, Murphi models and how to run everything |
+| Dezhou-T2T design review (`doc/design_review.rst`) | Design review findings, fixes and the tests behind each |
+| Synthesis and timing (`doc/synthesis.rst`) | Synthesis, timing, layout and gate-level flows and their results |
 | `sw/dzh_regs.h` | C register header, generated with the register package from `regs/*.yaml` |
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with scapy and PyYAML,
-and tshark. `.ci/run` installs the packages and runs the same targets as CI.
+CI needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, ccache,
+Python 3 with scapy and PyYAML, and tshark. `.ci/run` installs the packages and runs the same
+targets as CI. `make model` needs rumur, the equivalence proofs of surviving mutants need eqy, and
+`make synth`, `make pnr` and `make gate` need the OpenROAD flow for ASAP7 and Icarus Verilog.
 
 | Command | What it does |
 |---|---|
 | `make test` | Builds every testbench with line, branch and covergroup coverage, runs every test in `dv/lists/*.tests` and prints `N passed, N failed` |
-| `make coverage` | Merges the coverage data of the last `make test` and prints the report (see `doc/verification.rst`) |
+| `make coverage` | Merges the coverage data of the last `make test` and prints the report (see Coverage in the verification plan) |
 | `make lint` | Verilator `-Wall` and slang on both builds, and the generated register files up to date |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | The SymbiYosys proofs of `formal/` |
@@ -54,20 +56,19 @@ and tshark. `.ci/run` installs the packages and runs the same targets as CI.
 
 `.ci/run` installs its packages while the Verilator and slang lint and the elaboration of both
 builds run, then runs the register check, `make test`, `make coverage` beside `make formal`, and
-`make mutants`, and prints the wall and CPU time of each. Each target uses one job per core that
-the run is given (`nproc`, which follows `taskset`), and the Verilator runs, C++ compiles and
+`make mutants`, and prints the wall and CPU time of each. Every target but `make formal`, which
+runs two proofs at a time unless JOBS is given, uses one job per core that the run is given
+(`nproc`, which follows `taskset`), and the Verilator runs, C++ compiles and
 simulations of `make test` share those jobs. Generated code that runs once is compiled at -O0, and
 the small generated files are compiled a dozen to a translation unit. The testbench C++ is compiled
 through ccache, with its cache in `build/ccache`, and each mutant starts from the testbench that
-`make test` built and recompiles only the files its changed line alters. On a clean clone with an
-empty HOME, `taskset -c 0,1 bash .ci/run` took 73.5 minutes and 133 CPU-minutes, of which
-`make test` took 60.4 minutes, while unrelated jobs loaded the other six cores. The 60-minute aim
-on two cores is therefore not met (see known issues).
+`make test` built and recompiles only the files its changed line alters. The 60-minute aim on two
+cores is not met (see CI time on two cores under known issues).
 
 ## Features
 
-The features below are built and pass their tests. Where a feature is only partly built, the
-known issues say which part is missing.
+The features below are built and pass their tests, apart from the one failing test named under
+known issues (10G back-to-back host frames).
 
 - RX PCS at 10G and 25G: word gearbox, block lock, x^58 descrambler, byte-by-byte decode as each
   byte's last bit arrives, hi-BER and link fault monitors, an eight-entry clock-crossing FIFO with
@@ -108,9 +109,9 @@ known issues say which part is missing.
 
 ## Measured results
 
-Every figure below was printed by a test of `make test` (select one with
-`make test TESTS=<name>`), by `make coverage`, `make formal`, `make mutants`, `make model`, or by
-the synthesis or layout target named.
+Every figure below was printed by the test named (a test of `make test`, selected with
+`make test TESTS=<name>`, or of `make test-long`), by `make coverage`, `make formal`,
+`make mutants` or `make model`, or by the synthesis, layout or gate-level command named.
 
 | Measure | Result | Source |
 |---|---|---|
@@ -120,7 +121,7 @@ the synthesis or layout target named.
 | Latency with the key split over a 25G word holding a block tail and two more blocks | 21 to 23 cycles with a 25G and with a 10G order port | `large25_split_word` |
 | Immediate orders beside a waiting abortable order on one order port | 21 to 22 cycles at 10G (21 to 23 at -100 ppm), 21 at 25G at 0 and +-100 ppm, 40 orders each (targets 28 and 24) | `abort_mixed`, `abort_mixed_p100`, `abort_mixed_m100` |
 | Abortable release at the top level, trigger's last byte to the order's last FCS block on the wire | at least 18 cycles at 0 and +-100 ppm over every rate pairing, 21 on the small build, no pending-verdict abort | `abort_release`, `abort_release_p100`, `abort_release_m100`, `abort_release_small` |
-| RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.95 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_25g_ppm_p200_tight` |
+| RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.95 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_ppm_m100`, `pcs_rx_ppm_p200_tight`, `pcs_rx_ppm_m200_tight`, `pcs_rx_25g_ppm_p200_tight`, `pcs_rx_25g_ppm_m200` |
 | RX side restarted mid-frame in the pcs_rx testbench, 8 cuts each by rx_rst and lock loss | every cut frame closed once with a bad verdict, every later frame good, once and in order, at 10G and 25G and +-100 ppm | `pcs_rx_restart_p100`, `pcs_rx_restart_m100`, `pcs_rx_25g_restart_p100`, `pcs_rx_25g_restart_m100` |
 | Feed line cut mid-frame by lock loss and by rx_rst at the top level, +-100 ppm | one lock loss and 15 to 28 errored blocks for the lock loss, none for rx_rst, the cut packet tainted, one gap, trading resumes after relock, every order and reject as the model predicts | `top_restart_cut_p100`, `top_restart_cut_m100`, `large25_restart_cut` |
 | Order port rx_rst during an exchange ACK | 5 orders in flight leave whole, the cut ACK is not applied, the window rejects after relock are those the model predicts | `large_order_ack_reset` |
@@ -139,7 +140,7 @@ the synthesis or layout target named.
 | Session host frames beside orders and raw frames, with window and wrong-port refusals, holds and exchange ACKs | 238 orders, 280 session frames sent, 72 refused, 27 releases and 22 ACKs at 25G/25G, and 246, 281, 72, 27 and 22 at 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25`, `host_frames_mixed_f25o10` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
-| Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason that the ports can produce for a decision reached (REJ_NO_STATE cannot be, see `doc/interface/risk.rst`) | `large_random` |
+| Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason that the ports can produce for a decision reached (REJ_NO_STATE cannot be produced, see Prefetch under Risk gate in the interface specification) | `large_random` |
 | Book table access under a key every cycle at 25G | at most 25 cycles against the bound of 40 | `book_host_traffic` |
 | Book state writes under same-bank keys at more than one key per cycle | 654 and 632 writes (large, small), write buffer peak 4, longest table access 26 cycles (bound 40) | `book_host_pressure`, `book_host_pressure_small` |
 | Order log, two 25G order ports back to back | a beat every cycle, no order start waits | `host_ord_log_rate` |
@@ -188,18 +189,18 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (`doc/synthesis.rst`, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
+| dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (Synthesis and timing, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
 | dzh_ord size | 388,100 cells (`make synth-ord` on this release's RTL, 584.0 ps), smaller than before (444,613) with the host TX buffers in one RAM but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 31 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk met the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord, which was run with the dzh_ord netlist of the RTL before the RAM and not again (`doc/synthesis.rst`, Whole design). |
 | Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists (845,993 cells, worst path 593.2 ps inside dzh_risk, every crossing 677.1 ps or more, 6.5 minutes, 2.6 GB), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
-| Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
-| Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write, which the specification places beyond the decision pipeline, would not be found. |
+| Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` accepts a start from one cycle before to three cycles after the range that the release formula gives over the possible arrival cycles and TX gearbox waits (one cycle of clock crossing each way and up to two of rx_bytes latency), not the exact cycle. The exact cycle is checked by `ord_release` in the order unit testbench. The start after an abort follows exactly one idle block only at 10G at the top level. The 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
+| Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write would not be found, so the order would keep VSTATE_PENDING: an abortable order would be aborted at its release, and an immediate order's log records would wait for a verdict that has already passed. The interface specification (Trigger verdict state) places this beyond the decision pipeline, because 64 frames last over 500 cycles even at 25G. No test reaches it, and no proof covers the bound. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
-| Rate after core reset | A core reset returns the port rate to 10G, so a 25G port loses lock until the host sets the rate again. |
-| Spread at the limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
+| Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
+| Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are to be laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones. Every block of `doc/synthesis.rst` (Layout blocks) was synthesized once and keeps the 300 ps margin. The dzh_ord port block meets sign-off, and the layout of the dzh_feed walker block (`u_feed.u_walk`, 13,284 cells) stopped in clock tree synthesis when hold repair reached the flow's buffer limit with 45.0 ps of hold still missing. No other block has been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
-| Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
+| Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates the 18 tests added since (`make test` now runs 263, whose runs summed to 3,379 s in an 8-core run beside other jobs), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout and `make test-long`, took 20.8 minutes. |
 | Not run | `make gate` end to end and with the speed script (the gate-level runs were made with the fast mapping, in two steps), and the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host (see Layout of the large units). |

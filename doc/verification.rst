@@ -1,8 +1,8 @@
 Dezhou-T2T verification plan
 ============================
 
-The block is verified in simulation by self-checking SystemVerilog testbenches under Verilator,
-with assertions on, from random initial state and on fixed seeds. Unit testbenches cover the units
+The block is tested in simulation by self-checking SystemVerilog testbenches under Verilator,
+with assertions on, from random initial state and on fixed seeds. Unit testbenches exercise the units
 whose behaviour is hardest to reach from the ports, and the top-level testbench drives the flat
 ports of ``dzh_t2t`` through bus-functional models and compares everything the block emits with a
 transaction-level reference model written from the interface specification. Two Murphi models
@@ -45,8 +45,8 @@ Running
      - Every row of ``dv/mutants.tsv`` applied to a copy of the RTL and run against its test.
 
 Every test has a cycle watchdog that fails it when it stops making progress. Each test line names
-the build it runs on. Most tests use the small build to keep build times short, and the tests
-marked large in the lists run on the large build.
+the build it runs on. Of the 263 tests of ``make test``, 189 run on the large build and 74 on the
+small build.
 
 Test plan and cover points
 --------------------------
@@ -67,7 +67,7 @@ listed in ``dv/lists/*.known`` and in the README.
        at their exact values, every byte and mark against the transmitted frames at 0, +-100 and
        +-200 ppm, an entry holding two frames split over two beats, rx_rst in mid-frame, core_rst
        alone, 10G and 25G
-     - ``pcs_rx_*`` (20 tests)
+     - ``pcs_rx_*`` (26 tests)
    * - MAC RX
      - Every verdict reason, one and two VLAN tags, the verdict exactly two cycles after the
        terminate, reset in mid-frame
@@ -80,11 +80,14 @@ listed in ``dv/lists/*.known`` and in the README.
      - Random templates and message streams, unknown and malformed messages, both byte orders and
        signs, pushback for a second start or key, stall, fixed field latency at 10G, 25G and random
        beat sizes, line rate with 64-byte frames and with 1,500-byte frames of 16-byte messages
-     - ``feed_random_*``, ``feed_latency_*``, ``feed_rate_*``, ``feed_small_random``
+     - ``feed_random_*``, ``feed_latency_*``, ``feed_rate_*``, ``feed_small_random``,
+       ``feed_walk_*``, ``feed_stamp_*``, ``feed_regs``, ``feed_rx_pattern``, ``feed_reset_mid``
    * - A/B arbitration
      - Duplicates, acceptance mid-range, waiting above the expected number until the verdict,
        release by the other line, by a line down, by the hold and by a full buffer
-     - ``feed_ab_*``, ``feed_small_ab``, ``model/ab_arbitration.m``
+     - ``feed_ab_*``, ``feed_small_ab``, ``feed_wait_*``, ``feed_small_wait_twice``,
+       ``feed_full_*``, ``feed_b_leads``, ``feed_own_down``, ``feed_lag_*``, ``feed_corrupt_seq``,
+       ``model/ab_arbitration.m``
    * - Book
      - Keys in either sub-table and misses, forwarding on consecutive messages, the same-bank worst
        case at 25G without stall, host access, reset sweep
@@ -114,13 +117,18 @@ listed in ``dv/lists/*.known`` and in the README.
        order log under backpressure with credits, TX injection, reject, event and slow-path queues,
        an access in the first cycle after reset
      - ``host_*``, ``top_reg_sweep``, ``top_reg_sweep_large``
+   * - Time
+     - Fractional increment at several rates, SET and ADJUST, RX and TX frame stamps against the
+       testbench's time model, random register sequences
+     - ``ts_*``, ``top_timestamps``
    * - End to end
      - One template, one rule, one order on both builds; many instruments, rules and sessions at
        random; 10G latency and spread over 10,000 random triggers; sequence continuity across
        orders and session host frames; a host frame racing an order with a small window; core_rst
        and rx_rst alone in mid-traffic with an access in the first cycle after each; 10G line rate
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
-     - ``top_*``
+     - ``top_*`` and the tests of ``top_large.tests``, ``top_25g.tests`` and ``top_abort.tests``
+       (see Top-level testbench)
 
 Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book,
 dzh_trig, dzh_risk, dzh_ord and dzh_host, and the cover points listed in ``dv/coverage/bins.known``.
@@ -542,6 +550,8 @@ than a counterexample.
 Design review rows
 ~~~~~~~~~~~~~~~~~~
 
+The rows are those of the Dezhou-T2T design review.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -691,7 +701,8 @@ survivors, two tests were added and the test column of their rows was changed to
 
 Both tests pass on the RTL, and the pcs_rx and risk test lists still pass in full. The final run
 of all 30 rows, after rows 1, 2, 6, 7, 10, 18, 20, 27 and 29 left the table with the 25G rewrite of
-dzh_pcs_tx and rows 31 to 39 were drawn in their place, gave:
+dzh_pcs_tx, row 23 left it when its line came to appear twice in dzh_ord_port, and rows 31 to 40
+were drawn in their place, gave:
 
 .. list-table::
    :header-rows: 1
@@ -700,9 +711,9 @@ dzh_pcs_tx and rows 31 to 39 were drawn in their place, gave:
    * - Outcome
      - Rows
    * - killed
-     - 27
+     - 28
    * - survived, shown equivalent by eqy
-     - 2 (rows 19 and 23)
+     - 1 (row 19)
    * - survived, waived
      - 1 (row 11)
    * - does not build, line gone or time-out
@@ -724,10 +735,6 @@ strategy. To repeat one, make the mutated copy with
      - host
      - Equivalent. ``write_count`` is 2 bits wide in both builds, so a 3-bit cast gives the same
        value as the 5-bit one.
-   * - 23
-     - ord
-     - Equivalent. The two extra loop iterations read past the end of ``oldest``, and such a read
-       never selects a session, so ``head_session`` is unchanged.
    * - 11
      - book
      - Waived. ``state_host_read_q`` is high without ``state_host_done`` only in the cycle after a
@@ -862,7 +869,7 @@ system, from ``/usr/bin/time``) are steadier than wall time.
      - Measure
      - Without coverage
      - With coverage
-   * - ``book.tests`` and ``trig.tests``, 19 tests on 2 builds
+   * - ``book.tests`` and ``trig.tests`` as they were then, 19 tests on 2 builds
      - CPU time
      - 170 s
      - 224 s
@@ -886,8 +893,9 @@ system, from ``/usr/bin/time``) are steadier than wall time.
 The coverage setup function of the top-level testbench has one line per coverage point, some
 25,000 in the large build. With that file at ``-O1`` the small build took 1,291 s of wall time, so
 ``scripts/run_tests.py`` compiles any file whose setup function is longer than 2,000 lines at
-``-O0``, as it does for the long testbench functions. A full ``make test`` was not run with or
-without coverage, so its total CPU time is not known.
+``-O0``, as it does for the long testbench functions. A full ``make test`` without coverage was
+not run, so the cost of coverage over the whole suite is not known. The time of a full
+``make test`` with coverage is given in the README (CI time on two cores).
 
 Results
 ~~~~~~~

@@ -444,7 +444,9 @@ Tests
      - large
      - Latency at the pairings 25G/25G, 10G/25G and 25G/10G with the trigger port at -100 ppm,
        100 triggers each, against 24 cycles with a 25G order port and 28 with a 10G one, and a
-       spread of 3. ``make test-long`` runs 10,000 triggers per pairing at +100 and -100 ppm.
+       spread of 3. ``make test-long`` runs 10,000 triggers at each pairing with the default
+       offsets (+100 ppm on the even ports, the trigger port among them, and -100 ppm on the odd
+       ones), and the 25G/10G pairing again with the trigger port at -100 ppm.
    * - ``large25_split_word``
      - large
      - A 25G RX word that holds a block tail and two more blocks, with the key split across
@@ -574,4 +576,5 @@ Not yet checked
   records are checked in ``large_reject_flood``.
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
   the model cannot follow. The impairment tests place their flips where the outcome is defined.
-* ppm offsets on the order ports, other than the abortable-mode tests at +-100 ppm.
+* ppm offsets on the order ports, other than the tests that set every RX clock at +-100 ppm (the
+  abortable-mode, 25G latency and restart tests).

@@ -536,7 +536,7 @@ storage. It takes 12,911.9 um\ :sup:`2` against 18,634.8 um\ :sup:`2` for the fl
 and meets the clock by 1,201.1 ps, well above the 300 ps margin. In the testbench it sustained
 host frames on all six ports at once at 25G and at 10G without a gap inside any frame, so a host
 frame delays an order by no more than its own time on the line, as with the flops. If the figures
-of the storage alone carry over, dzh_ord (63,296 um\ :sup:`2`) shrinks by about
+of the storage alone carry over, dzh_ord (62,909 um\ :sup:`2`) shrinks by about
 5,700 um\ :sup:`2`. The RAM form was therefore taken into the RTL. The form with three staging
 rows that was synthesized is 2,846.8 um\ :sup:`2` smaller, but three rows are not enough for the
 burst of 129-byte frames above. The small build was not synthesized in either form.
@@ -743,32 +743,13 @@ The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buf
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
 delay.
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+Units laid out as blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Runs are made one at a time with 4 threads on a shared machine, where the 9,283 cells of dzh_ts
-took 47.9 minutes. The following units of the planned list have no finished run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 26 12 48
-
-   * - Unit
-     - Instance
-     - Cells
-     - State
-   * - dzh_host
-     - ``u_host``, small build
-     - 91,776
-     - Over 40,000 cells in the small build as well. Its sizes come from ``dzh_pkg`` and from
-       fixed parameters of its submodules, so a smaller size needs a new build choice in the
-       RTL. Not started.
-   * - dzh_book
-     - ``g_venue_0_u_book_unit``, small build
-     - not measured
-     - Its synthesis did not finish in the session. Not started.
-
-The cell counts of this table are from synthesis, before the flow adds buffers.
+dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are over about 30,000 cells in both
+builds. Their sizes come from ``dzh_pkg`` and from fixed parameters of their submodules, so a
+smaller size would need a new build choice in the RTL. They are laid out as blocks instead (see
+Layout blocks and Block layouts).
 
 Layout blocks
 ~~~~~~~~~~~~~
@@ -1034,7 +1015,7 @@ Six blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than t
 and would need about 18 GB, so it cannot be laid out on this machine at full size. Its 13,074
 flops hold the shadow and active copies of the 32 message types and their eight field
 descriptors. ``u_ord.u_verdict`` (39,196), ``u_feed.u_extract`` (37,449), ``u_ord.u_tmpl``
-(35,035), ``u_host.u_rej`` (31,602) and ``u_ord.u_log`` (30,708) are over the size by 2 to 31 %,
+(35,037), ``u_host.u_rej`` (31,602) and ``u_ord.u_log`` (30,708) are over the size by 2 to 31 %,
 and each run is estimated to take longer than that of dzh_parse.
 
 dzh_risk_session is over the size at full size and is given as a block of the small build, with

@@ -584,6 +584,15 @@ design at 40% core utilisation with a placement density of 0.55, builds the cloc
 setup and hold, and routes. Parasitics of the routed layout are extracted with
 the platform's OpenRCX rules before the final timing.
 
+Timing repair before the clock tree and before global route may insert buffers up to 40 % of the
+instances (``syn/pnr_repair.tcl``) in place of the flow's 20 %. A block is laid out alone, so each
+of its inputs arrives 50 ps after the ideal clock edge while its own flops sit behind the clock
+tree's insertion delay, and a block whose inputs go straight into flops needs a hold buffer chain
+on nearly every input. The first layout of the dzh_feed walker block stopped at the 20 % limit.
+The constraints and the sign-off checks are unchanged. The runs of dzh_ts, dzh_mac_rx, dzh_parse,
+dzh_pcs_rx, dzh_pcs_tx and the dzh_ord port block were made before this change, with the flow's
+budget, and were not repeated.
+
 The constraints are those of the synthesis run, with ``core_clk`` (the ``clk`` port of a unit)
 and every ``rx_clk`` at 3,103 ps and separate minimum and maximum delays on every port. The only
 timing exception is the asynchronous clock group of the receive clocks, whose reason is given in
@@ -714,6 +723,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 41.8
      - 8,155
+   * - dzh_feed, walker block
+     - ``g_venue_0_u_feed_u_walk``, large build
+     - 17,763
+     - 2,204.4
+     - 48.3
+     - 39.6
+     - 34.6
+     - 1,029.0
+     - 28.6
+     - 0
+     - 24.7
+     - 5,884
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -738,6 +759,13 @@ by ``make pnr-report``:
   placement), at the 0.8 % utilisation of ``syn/config.mk``. Its worst setup path runs from the
   ``host_desc`` input to the ``alloc_seq`` output, and most of its run time is the detailed route
   of a die sized for its 9,859 pins.
+* dzh_feed walker block: ``make pnr PNR_UNIT=g_venue_0_u_feed_u_walk NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`` (13,284 cells,
+  441.4 ps before placement). After the clock tree, 922 endpoints missed hold by up to 211 ps, and
+  the repair placed 3,220 hold buffers, which the larger buffer budget of ``syn/pnr_repair.tcl``
+  allows (see Layout). Its worst setup path at the slow corner runs from the ``entry`` input to
+  the ``malformed_event`` output, which crosses the block without a flop and so spends both port
+  delays.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1026,11 +1054,12 @@ of the large build.
 Block layouts
 ^^^^^^^^^^^^^
 
-Two blocks have been laid out, each after its ``syn/synth.py --block`` run with ``make pnr`` and
-4 threads. ``u_ord_g_port_0_u_port`` meets every sign-off criterion (see Results). The layout of
-``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis. After the clock tree, 922 endpoints
-missed hold by up to 198 ps, and the repair stopped at the flow's buffer limit with 3,058 hold
-buffers placed and 45.0 ps of hold still missing. No other block has been laid out.
+Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
+threads, and its figures are in Results. ``u_ord_g_port_0_u_port`` meets every sign-off criterion.
+The first layout of ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints
+missed hold by up to 198 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058
+hold buffers placed and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold
+buffers and the block meets every sign-off criterion. No other block has been laid out.
 
 Logic outside the blocks
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -218,6 +218,14 @@ function automatic void hostframe_report(string what);
                        hostframe_data_stalls));
 endfunction
 
+// every RX clock at the +ppm= offset, 0 when not given
+function automatic int hostframe_ppm();
+  int ppm = 0;
+  void'($value$plusargs("ppm=%d", ppm));
+  for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = real'(ppm);
+  return ppm;
+endfunction
+
 // one raw frame from a port's plan
 task automatic hostframe_offer_raw(input int port, input int length);
   bytes_t f = hostframe_raw(port, hostframe_offered[port], length);
@@ -232,13 +240,15 @@ task automatic test_hostframe_all_ports();
   int runs;
   int port = -1;
   bit chained = 0;
+  int ppm;
   string what;
+  ppm = hostframe_ppm();
   start_up();
   read_pairs("f25o25");
   if (!$value$plusargs("frames=%d", frames)) frames = 400;
   if (!$value$plusargs("runs=%d", runs)) runs = 16;
   set_pair_rates(pair_feed[0], pair_order[0]);
-  what = pair_name();
+  what = $sformatf("%s at %0d ppm", pair_name(), ppm);
   u_txi.stall_percent = 0;
   hostframe_start(1);
   for (int p = 0; p < NUM_PORTS; p++) hostframe_plan(p, frames, runs);
@@ -418,14 +428,16 @@ task automatic test_hostframe_mixed();
   bit chained = 0;
   int order_sessions[4] = '{0, 1, 4, 5};
   int orders_before;
+  int ppm;
   string what;
+  ppm = hostframe_ppm();
   start_up();
   check_wire_ipid = 1;
   read_pairs("f25o25");
   if (!$value$plusargs("frames=%d", frames)) frames = 150;
   if (!$value$plusargs("packets=%d", packets)) packets = 120;
   set_pair_rates(pair_feed[0], pair_order[0]);
-  what = pair_name();
+  what = $sformatf("%s at %0d ppm", pair_name(), ppm);
   peer_ack_enable = 0;
   model.check_window = 1;
   setup_large(8);

@@ -168,7 +168,8 @@ the synthesis or layout target named.
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (4,496 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 558.8 and 26.5 ps at WC, 1,196.1 and 26.1 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
-passed, in 48 minutes with four jobs, builds included.
+passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
+were made later on the same RTL and passed, in 17 minutes with two jobs, build included.
 
 | Measure (`make test-long`) | Result | Source |
 |---|---|---|
@@ -180,6 +181,8 @@ passed, in 48 minutes with four jobs, builds included.
 | Feed ports at 10G, 1,500-byte frames of 16-byte messages, +-100 ppm | 20,000 frames per port, none lost | `top_line_rate_1500b_20k` |
 | All four feed ports at 25G line rate, +-100 ppm | 20,000 frames of 64 bytes and 20,000 of 1,498 bytes with 90 messages per port, none lost | `large25_line_rate_64b_20k`, `large25_line_rate_1500b_20k` |
 | Feed unit at 25G with line B lagging, 20,000 packets | 39,063 frames, 1,791,608 messages, 625 waits with up to 10 packets held, 312 gaps, none dropped | `feed_lag_drain_25g_20k` |
+| Raw host frames on all six TX ports at once at seeds 2 and 3, every RX clock at +100 and at -100 ppm | 448 frames per port at 25G and at 10G, every byte checked on the wire, none lost, doubled, aborted or underrun, every port with both buffers full for 3 to 178 stall cycles, up to 4 ports sending at once at 25G. The RX ports are idle in this test and `tx_word` is clocked by `core_clk`, so the two offsets of one seed give the same figures | `host_frames_all_ports_25g_seed2_p100`, `host_frames_all_ports_25g_seed2_m100`, `host_frames_all_ports_25g_seed3_p100`, `host_frames_all_ports_25g_seed3_m100`, `host_frames_all_ports_10g_seed2_p100`, `host_frames_all_ports_10g_seed2_m100`, `host_frames_all_ports_10g_seed3_p100`, `host_frames_all_ports_10g_seed3_m100` |
+| Session host frames beside orders and raw frames at seeds 2 and 3, every RX clock at +100 and at -100 ppm | 220 to 255 orders, 276 to 281 session frames sent, 54 to 78 refused (43 to 61 REJ_WINDOW, 8 to 22 REJ_WRONG_PORT), 23 to 29 releases and 18 to 20 ACKs per run at 25G/25G and 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25_seed2_p100`, `host_frames_mixed_f25o25_seed2_m100`, `host_frames_mixed_f25o25_seed3_p100`, `host_frames_mixed_f25o25_seed3_m100`, `host_frames_mixed_f25o10_seed2_p100`, `host_frames_mixed_f25o10_seed2_m100`, `host_frames_mixed_f25o10_seed3_p100`, `host_frames_mixed_f25o10_seed3_m100` |
 
 ## Known issues
 

@@ -517,6 +517,8 @@ Tests
        frames are then sent again. Every acknowledgement must set SND_UNA and PEER_WND, every
        frame is compared byte for byte and RISK_HOST_HOLD is read against the model at each
        release. The test ends at the first acknowledgement or hold that differs from the model.
+       ``make test-long`` runs both tests of this row and of the row above again at seeds 2 and
+       3, each with every RX clock at +100 and at -100 ppm (``+ppm=``).
    * - ``large25_restart_cut``
      - large
      - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100
@@ -577,4 +579,5 @@ Not yet checked
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
   the model cannot follow. The impairment tests place their flips where the outcome is defined.
 * ppm offsets on the order ports, other than the tests that set every RX clock at +-100 ppm (the
-  abortable-mode, 25G latency and restart tests).
+  abortable-mode, 25G latency and restart tests, and the host frame variants of
+  ``make test-long``).

@@ -116,9 +116,9 @@ The estimate leaves out everything that placement and routing add:
 Results
 -------
 
-The table was measured by ``make synth`` on the large build. Each row gives the unit instance
-with the worst slack, timed alone. Slack is in ps against the 3,103 ps period, and levels count
-the cells between the launch and capture points of the worst path.
+Each row gives one instance of the unit on the large build, synthesized and timed alone. The
+command and RTL of every row are given below the table. Slack is in ps against the 3,103 ps
+period, and levels count the cells between the launch and capture points of the worst path.
 
 .. list-table:: Large build, slow corner, before placement
    :header-rows: 1
@@ -139,10 +139,10 @@ the cells between the launch and capture points of the worst path.
      - 29
      - ``u_fault.gap`` to ``u_fault.run``
    * - dzh_mac_rx
-     - ``g_port[1]``
-     - 10,706
-     - 1,437
-     - 1,562
+     - ``g_port[0]``
+     - 10,693
+     - 1,434
+     - 1,563.0
      - 19
      - ``line.beat`` input to ``close_tags``
    * - dzh_parse
@@ -160,12 +160,12 @@ the cells between the launch and capture points of the worst path.
      - 36
      - ``line_a.payload`` input to the record RAM address of ``u_line_b``
    * - dzh_book
-     - ``g_venue[1]``
-     - 77,299
-     - 358,514
-     - 1,435
-     - 20
-     - ``msg.msg`` input to ``g_bank[3].u_bank.entry_data``
+     - ``g_venue[0]``
+     - 75,935
+     - 358,485
+     - 1,278.9
+     - 24
+     - ``msg.msg`` input to ``g_bank[3].u_bank.entry_row``
    * - dzh_trig
      - ``g_venue[0]``
      - 65,143
@@ -196,28 +196,45 @@ the cells between the launch and capture points of the worst path.
      - ``tx.abort_req`` input to ``u_gbx.hold``
    * - dzh_host
      - ``u_host``
-     - 120,496
-     - 27,537
-     - 1,940
-     - 11
-     - ``tbl.rsp`` input to ``u_tbl.timeouts``
+     - 140,353
+     - 30,483
+     - 1,934.3
+     - 12
+     - ``tbl.rsp`` input to ``u_tbl.staging``
    * - dzh_ts
      - ``u_ts_unit``
-     - 7,320
-     - 1,057
-     - 2,006
+     - 7,459
+     - 1,071
+     - 1,957.4
      - 10
-     - ``csr.req`` input to ``read_data_q``
+     - ``csr.req`` input to ``load_lo``
 
-Area includes the fakeram macros at their Liberty area. The rows of dzh_feed and dzh_trig were
-measured with ``make synth-<unit>`` on the current RTL: dzh_feed after the line's take became one
-bit wide with the read position worked out ahead of it, and dzh_trig after it began to form the
-product of price and quantity and to register the decision's fan-out fields in four copies. The
-dzh_ord row was measured by ``make synth-ord`` on the current RTL, with the host TX buffers in one
-RAM, in 30.3 minutes and 1,380 s of CPU time with a peak of 1.5 GB. The rows
-of dzh_parse, dzh_pcs_tx, dzh_book, dzh_host and dzh_ts come from earlier runs of the same RTL.
-The later runs of ``make synth-book``, ``make synth-host`` and ``make synth-ts`` gave worst
-slacks of 1,452 ps, 1,940 ps and 1,982 ps, and their other columns are from the earlier run.
+Area includes the fakeram macros at their Liberty area.
+
+The rows of dzh_mac_rx, dzh_book, dzh_host and dzh_ts were measured on the RTL of this release by
+``make synth-mac_rx``, ``make synth-book``, ``make synth-host`` and ``make synth-ts``, run one at
+a time on four shared cores. The book run took 5.6 minutes with a peak of 0.66 GB, including the
+elaboration of the whole design that the later runs reused. The host run took 6.1 minutes with a
+peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB. The
+peaks are summed over the processes of a run. In the host row, ``u_tbl.staging`` is the table
+write data, whose flops drive ``tbl.req`` directly.
+
+The rows of dzh_feed and dzh_trig were measured by ``make synth-feed`` and ``make synth-trig``
+on the unit sources of this release, dzh_feed after the line's take became one bit wide with the
+read position worked out ahead of it, and dzh_trig after it began to form the product of price
+and quantity and to register the decision's fan-out fields in four copies. The packages have
+since gained only the reject codes of the wrong-port refusal, which neither unit uses. The
+dzh_ord row was measured by ``make synth-ord`` with the host TX buffers in one RAM, in 30.3
+minutes and 1,380 s of CPU time with a peak of 1.5 GB. It predates the ACK fix of the session
+logic (dzh_ord_sess), the only later change to dzh_ord.
+
+The rows of dzh_parse and dzh_pcs_tx come from earlier runs of ``make synth-parse`` and
+``make synth-pcs_tx``, made before both units served their CSR reads from dzh_csr_read and, for
+dzh_pcs_tx, before the reset of the TX scrambler. The dzh_pcs_rx row comes from the first run of
+the flow by ``make synth``, made before later changes to dzh_pcs_rx, among them the move of its
+CSR reads into dzh_csr_read and the RX FIFO restart fix. None of the three has been synthesized
+again on the RTL of this release.
+
 dzh_ord keeps a combinational path of 31 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
 

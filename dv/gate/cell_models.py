@@ -153,6 +153,13 @@ def inline(source, target, cells, flops=False):
                 if not pin:
                     raise ValueError(f"{source}: cannot read '{pin_line.strip()}'")
                 pins[pin.group(1)] = pin.group(2).strip()
+            if match.group(1) == FLOP:
+                known = {"CLK", "D", "Q"}
+            else:
+                known = set(cells[match.group(1)][0]) | set(cells[match.group(1)][1])
+            unknown = sorted(set(pins) - known)
+            if unknown:
+                raise ValueError(f"{source}: {match.group(1)} has no pin {', '.join(unknown)}")
             replaced += 1
             if match.group(1) == FLOP:
                 state = f"flop_{replaced}"

@@ -4,6 +4,7 @@ import argparse
 import os
 import pathlib
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -37,6 +38,7 @@ class MemoryWatch:
         self.limit = limit_gb * 1e9
         self.peak = 0
         self.killed = False
+        self.timeout = None
         self.session = None
         self.done = threading.Event()
         self.page = os.sysconf("SC_PAGE_SIZE")
@@ -65,19 +67,31 @@ class MemoryWatch:
                 self.killed = True
                 os.killpg(self.session, signal.SIGKILL)
 
-    def run(self, command, timeout=None, **options):
-        """Run a command in its own session; return its exit code, or "timeout"."""
+    def run(self, command, timeout=None, echo=None, **options):
+        """Run a command in its own session; return its exit code, or "timeout".
+
+        With echo, a list, the output goes to stdout and its lines are kept in the list.
+        """
+        if echo is not None:
+            options.update(stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         process = subprocess.Popen(command, start_new_session=True, **options)
         self.session = process.pid
         self.done.clear()
         watcher = threading.Thread(target=self.watch, daemon=True)
         watcher.start()
+        reader = None
+        if echo is not None:
+            reader = threading.Thread(target=copy_lines, args=(process.stdout, echo), daemon=True)
+            reader.start()
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
+            self.timeout = timeout
             code = "timeout"
+        if reader:
+            reader.join()
         self.done.set()
         watcher.join()
         return code
@@ -86,7 +100,16 @@ class MemoryWatch:
         text = f"peak {self.peak / 1e9:.2f} GB"
         if self.killed:
             text += f", stopped above the limit of {self.limit / 1e9:.1f} GB"
+        if self.timeout:
+            text += f", stopped after the limit of {self.timeout} s"
         return text
+
+
+def copy_lines(stream, lines):
+    for line in stream:
+        sys.stdout.write(line)
+        sys.stdout.flush()
+        lines.append(line.rstrip("\n"))
 
 
 def flop_model():
@@ -94,27 +117,36 @@ def flop_model():
     return stdcell / SEQ_LIB
 
 
-def synthesize(jobs, abc, instances):
+def synthesize(jobs, abc, instances, limit):
     command = [sys.executable, str(ROOT / "syn" / "synth.py"), "--build", "small", "--abc", abc,
                "--jobs", str(jobs)]
     for name in instances:
         command += ["--instance", name]
+    watch = MemoryWatch(limit)
+    lines = []
     start = time.time()
-    status = subprocess.run(command, cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
-    print(f"synthesis: {time.time() - start:.0f} s", flush=True)
-    # a path that misses the clock does not stop a functional run
-    if status.returncode not in (0, 1):
+    code = watch.run(command, echo=lines, cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"))
+    print(f"synthesis: {time.time() - start:.0f} s ({watch.summary()})", flush=True)
+
+    # synth.py exits with 1 when a path misses the clock, which does not stop a functional run.
+    # Python also exits with 1 on an exception, so the report line must be there as well.
+    report = [line.split()[1] for line in lines if re.fullmatch(r"wrote \S+\.md", line)]
+    if code == 1 and not watch.killed and report and (ROOT / report[-1]).exists():
+        print(f"synthesis: paths miss the clock, see {report[-1]}", flush=True)
+    elif code != 0 or watch.killed:
         raise SystemExit("synthesis of the small build did not complete")
 
 
-def assemble():
-    top = SYN_DIR if (SYN_DIR / "dzh_t2t" / "netlist.v").exists() else FAST_DIR
+def assemble(abc):
+    home = SYN_DIR if abc == "speed" else FAST_DIR
+    top = home if (home / "dzh_t2t" / "netlist.v").exists() else FAST_DIR
     units = (top / "dzh_t2t" / "units.txt").read_text().split()[1::2]
     parts = [top / "dzh_t2t" / "netlist.v"]
     fast = []
+
     # an instance without a netlist of the speed script takes its fast mapping
     for name in units:
-        part = SYN_DIR / name / "netlist.v"
+        part = home / name / "netlist.v"
         if not part.exists():
             part = FAST_DIR / name / "netlist.v"
             fast.append(name)
@@ -176,6 +208,8 @@ def release_module(lines, writer):
             continue
         left = synth.expand(match.group(1), widths)
         right = synth.expand(match.group(2), widths)
+        if len(left) != len(right):
+            raise ValueError(f"assign of {len(left)} bits from {len(right)}: {line.strip()}")
         if not any(bit.split(" [")[0] in outputs and value in ties for bit, value in zip(left, right)):
             writer.write(line)
             continue
@@ -228,14 +262,15 @@ def run_verilator(jobs, timeout, limit):
     run_watch = MemoryWatch(limit)
     start = time.time()
     with open(build_log, "w") as handle:
-        code = verilate_watch.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        code = verilate_watch.run(command, timeout=timeout, cwd=ROOT, stdout=handle,
+                                  stderr=subprocess.STDOUT)
         verilated = time.time()
         if code == 0 and not verilate_watch.killed:
             # at -O1 gcc takes about 40 s for each of the model's 300 files, at -O0 a few seconds
             make = ["make", f"-j{jobs}", "-C", str(obj), "-f", f"V{test.top}.mk",
                     "OPT_FAST=-O0", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0", "default"]
-            code = compile_watch.run(make, cwd=ROOT, env=environment, stdout=handle,
-                                     stderr=subprocess.STDOUT)
+            code = compile_watch.run(make, timeout=timeout, cwd=ROOT, env=environment,
+                                     stdout=handle, stderr=subprocess.STDOUT)
     compiled = time.time()
     passed = False
     log = build_log
@@ -267,7 +302,8 @@ def run_icarus(timeout, limit):
     start = time.time()
     with open(log, "w") as handle:
         code = compile_watch.run(["iverilog", "-g2012", "-s", "dzh_gate_reset_tb", "-o", str(image),
-                                  *map(str, sources)], cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+                                  *map(str, sources)], timeout=timeout, cwd=ROOT, stdout=handle,
+                                 stderr=subprocess.STDOUT)
         compiled = time.time()
         if code == 0 and not compile_watch.killed:
             code = run_watch.run(["vvp", "-n", str(image)], timeout=timeout, cwd=ROOT, stdout=handle,
@@ -286,9 +322,10 @@ def run_icarus(timeout, limit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=7200, help="seconds per simulation")
+    parser.add_argument("--timeout", type=int, default=7200,
+                        help="seconds for each simulator build or run step")
     parser.add_argument("--memory", type=float, default=9.5,
-                        help="GB of resident memory at which a simulator build or run is stopped")
+                        help="GB of resident memory at which a step is stopped")
     parser.add_argument("--only", choices=["verilator", "icarus"], help="run one simulator")
     parser.add_argument("--no-synth", action="store_true", help="use the netlists as they are")
     parser.add_argument("--abc", choices=["speed", "fast"], default="speed",
@@ -299,11 +336,16 @@ def main():
     args = parser.parse_args()
 
     if not args.no_synth:
-        synthesize(args.jobs, args.abc, args.instance)
-    cells, units_found = assemble()
+        synthesize(args.jobs, args.abc, args.instance, args.memory)
+
+    start = time.time()
+    cells, units_found = assemble(args.abc)
     if units_found == 0:
         raise SystemExit("the netlist holds no unit instance")
     flatten()
+    peak = resource.getrusage(resource.RUSAGE_SELF).ru_maxrss * 1024
+    print(f"join, cell check and copies: {time.time() - start:.0f} s (peak {peak / 1e9:.2f} GB)",
+          flush=True)
 
     # one simulator at a time, to stay within the memory limit
     results = {}

@@ -4,7 +4,8 @@ PNR_UNIT    ?=
 PNR_TARGET  ?= finish
 NUM_CORES   ?= 4
 GATE_JOBS   ?= 2
-GATE_ABC    ?= speed
+# fast by default, because ABC with the speed script takes many hours on the small build
+GATE_ABC    ?= fast
 GATE_INSTANCES ?=
 
 .PHONY: synth pnr pnr-report gate $(addprefix synth-,$(SYNTH_UNITS))

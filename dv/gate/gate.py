@@ -328,7 +328,7 @@ def main():
                         help="GB of resident memory at which a step is stopped")
     parser.add_argument("--only", choices=["verilator", "icarus"], help="run one simulator")
     parser.add_argument("--no-synth", action="store_true", help="use the netlists as they are")
-    parser.add_argument("--abc", choices=["speed", "fast"], default="speed",
+    parser.add_argument("--abc", choices=["speed", "fast"], default="fast",
                         help="ABC script of the synthesis step")
     parser.add_argument("--instance", action="append", default=[],
                         help="synthesize only this unit instance again, by its netlist name "

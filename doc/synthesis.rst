@@ -32,7 +32,8 @@ Running
    * - ``make pnr-report``
      - The sign-off table of every run under ``build/pnr`` (``scripts/pnr_report.py``).
    * - ``make gate``
-     - Synthesis of the small build and its gate-level simulations. It is not part of CI.
+     - Synthesis of the small build with the fast mapping and its gate-level simulations
+       (``GATE_ABC=speed`` for the speed script). It is not part of CI.
 
 ``make synth`` exits with 0 when every path meets timing, 1 when a path fails, and 2 when a run
 did not complete or a report section is missing or cannot be parsed. A netlist that is newer than
@@ -1126,14 +1127,19 @@ Limits
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gate`` synthesizes the small build with ``syn/synth.py --build small``, joins the top-level
-netlist and the netlists of its unit instances into ``build/gate/dzh_t2t_small.v`` and simulates
-it with Verilator and then Icarus. The netlist has no delays. ``make gate GATE_ABC=fast``
-maps with ``syn/abc_fast.script`` instead (one ``&nf`` mapping pass, without the rounds of
-restructuring, buffering and sizing of the speed script) into ``build/syn-small-fast``. An instance
-without a netlist of the speed script in ``build/syn-small`` is taken from there, and the script
-names every such instance. The fast netlists serve simulation only, because their timing is far
-from that of the speed script (``g_venue_0_u_feed`` reports -48,855.2 ps).
+``make gate`` synthesizes the small build with ``syn/synth.py --build small --abc fast`` into
+``build/syn-small-fast``, joins the top-level netlist and the netlists of its unit instances into
+``build/gate/dzh_t2t_small.v`` and simulates it with Verilator and then with Icarus, never both at
+once. The netlist has no delays. The fast mapping (``syn/abc_fast.script``) is one ``&nf`` pass,
+without the rounds of restructuring, buffering and sizing of the speed script. It is the default
+because ABC with the speed script takes many hours on the small build (see Synthesis run time).
+The fast netlists serve simulation only, because their timing is far from that of the speed
+script (``g_venue_0_u_feed`` reports -48,648.4 ps).
+
+``make gate GATE_ABC=speed`` maps with the speed script into ``build/syn-small``. An instance
+without a speed netlist there is then taken from ``build/syn-small-fast``, and the script names
+every such instance. With the fast mapping only the netlists of ``build/syn-small-fast`` are
+joined.
 
 Each unit is synthesized with the whole of every shared bus on its ports, such as ``csr.rdata``,
 and drives the slices that belong to other units from its tie-low cell, so a top-level net can
@@ -1144,7 +1150,7 @@ drivers, and a net with no other driver reads 0, the value of the tie. Icarus re
 the real driver against a tie to X, which only adds X, so its copy keeps the ties.
 
 ``GATE_INSTANCES`` names unit instances to synthesize again, for example
-``make gate GATE_ABC=fast GATE_INSTANCES=dzh_t2t_u_ord`` after a change to dzh_ord. The top level
+``make gate GATE_INSTANCES=dzh_t2t_u_ord`` after a change to dzh_ord. The top level
 is synthesized again if any source is newer than its netlist, the named instances are synthesized
 again, and the netlists of the other instances are joined as they are. Their RTL must therefore be
 unchanged since they were synthesized.
@@ -1194,9 +1200,16 @@ the platform's models are black boxes or drive X on ``rd_out`` while ``ce_in`` i
 ``dzh_ram_sp`` expects the read data to hold.
 
 The Verilator build uses the flags of ``make test`` without coverage, but the model is compiled
-at ``-O0``, because at ``-O1`` gcc takes about 40 s for each of the model's 300 files. Every
-Verilator and Icarus step runs in its own process group, and ``dv/gate/gate.py`` stops a step
-whose processes together hold more than 9.5 GB (``--memory``) and reports the peak of each step.
+at ``-O0``, because at ``-O1`` gcc takes about 40 s for each of the model's 300 files.
+
+Synthesis and every Verilator and Icarus step run in their own process group.
+``dv/gate/gate.py`` reports the wall time and memory peak of each step, and stops a step whose
+processes together hold more than 9.5 GB (``--memory``) or a simulator build or run step that
+takes more than 7,200 s (``--timeout``). ``make gate`` exits with 0 only when both simulations
+pass. It fails on a stopped step, a missing tool, netlist or report, a netlist line or Liberty
+function that the scripts cannot read, and a difference in the cell check. Synthesis may exit
+with 1, which ``syn/synth.py`` uses for paths that miss the clock, only if it has written its
+report, because Python also exits with 1 on an exception.
 
 Results
 ^^^^^^^
@@ -1234,6 +1247,15 @@ The fourth run is of the current RTL. Only ``u_ord`` was synthesized again with 
 (188 s), because no other unit's RTL has changed since the third run, and the join holds
 1,048,814 cells and macros in 19 unit instances. The cell check again found no difference in the
 40 kinds.
+
+The fifth run is ``make gate`` as one command on a fresh build folder, with the same RTL as the
+fourth run and the fast mapping of every instance, pinned to two cores
+(``taskset -c 0,1 make gate``) while other jobs used the rest of the machine. It passed in
+37.5 minutes (2,248 s). The join holds 1,048,829 cells and macros in 19 unit instances:
+929,709 combinational cells of 40 kinds, 119,062 flops and 58 macros. ``g_venue_0_u_feed`` has
+173,345 cells, 15 more than the netlist that the third and fourth runs joined, although the RTL
+of the feed and of the packages has not changed since before the third run. Every other instance
+has the cell count of the fourth run. The cell check found no difference in the 40 kinds.
 
 .. list-table::
    :header-rows: 1
@@ -1276,6 +1298,20 @@ The fourth run is of the current RTL. Only ``u_ord`` was synthesized again with 
    * - Icarus, fourth run, the same command
      - Passes. Every checked output is known in each of the 2,000 cycles after reset.
      - Compile 104 s (peak 6.70 GB), run 236 s (peak 2.04 GB)
+   * - Synthesis, fifth run, ``make gate``
+     - Completes. Paths miss the clock, as expected of the fast mapping.
+     - 458 s (peak 3.07 GB)
+   * - Join, cell check and the two copies, fifth run
+     - No difference between the Liberty functions and the platform's models.
+     - 31 s (peak 0.34 GB)
+   * - Verilator, fifth run
+     - Passes. ``gate_main_path`` prints ``TEST PASSED`` after 46 us of simulated time, with one
+       order sent and accepted.
+     - Verilation 566 s (peak 8.21 GB), compile 602 s (peak 2.14 GB), simulation 183 s
+       (peak 0.08 GB)
+   * - Icarus, fifth run
+     - Passes. Every checked output is known in each of the 2,000 cycles after reset.
+     - Compile 123 s (peak 6.67 GB), run 285 s (peak 2.04 GB)
 
 Synthesis run time
 ^^^^^^^^^^^^^^^^^^

@@ -158,8 +158,8 @@ the synthesis or layout target named.
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
 | Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 677.1 ps, risk through ord back to risk 1,675.9 ps, worst path of the link 593.2 ps (inside dzh_risk), with the dzh_ord netlist of the RTL before the host TX buffers moved into one RAM | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` after `make synth-trig`, `make synth-risk`, `make synth-ord` |
-| Gate-level small build (1,048,814 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `dv/gate/gate.py --abc fast --instance dzh_t2t_u_ord` after `syn/synth.py --build small --abc fast --jobs 2` (the steps of `make gate GATE_ABC=fast`) |
-| Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.20 GB | the same command |
+| Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
+| Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
 | Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
@@ -202,4 +202,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only because no two writes of one signal share a time step today. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates the 18 tests added since (`make test` now runs 263, whose runs summed to 3,379 s in an 8-core run beside other jobs), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout and `make test-long`, took 20.8 minutes. |
-| Not run | `make gate` end to end and with the speed script (the gate-level runs were made with the fast mapping, in two steps), and the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host (see Layout of the large units). |
+| Not run | `make gate GATE_ABC=speed` (the gate-level runs used the fast mapping), and the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host (see Layout of the large units). |

@@ -43,6 +43,10 @@ Running
      - The SymbiYosys proofs of ``formal/`` (see Formal proofs).
    * - ``make mutants``
      - Every row of ``dv/mutants.tsv`` applied to a copy of the RTL and run against its test.
+   * - ``make gate``
+     - Synthesis of the small build with the fast mapping, then ``gate_main_path`` on its netlist
+       in Verilator and a reset from X in Icarus (see Synthesis and timing, Gate-level
+       simulation). It is not part of CI.
 
 Every test has a cycle watchdog that fails it when it stops making progress. Each test line names
 the build it runs on. Of the 263 tests of ``make test``, 189 run on the large build and 74 on the
@@ -129,6 +133,9 @@ listed in ``dv/lists/*.known`` and in the README.
        with 64-byte frames (20,000 per port) and 1,500-byte frames (2,000 per port)
      - ``top_*`` and the tests of ``top_large.tests``, ``top_25g.tests`` and ``top_abort.tests``
        (see Top-level testbench)
+
+``make gate`` was run end to end on the current RTL, and both gate-level simulations pass, in
+37.5 minutes on two cores with a peak of 8.21 GB.
 
 Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book,
 dzh_trig, dzh_risk, dzh_ord and dzh_host, and the cover points listed in ``dv/coverage/bins.known``.

@@ -133,11 +133,11 @@ period, and levels count the cells between the launch and capture points of the 
      - Levels
      - Worst path
    * - dzh_pcs_rx
-     - ``g_port[3]``
-     - 21,548
-     - 2,674
-     - 1,445
-     - 29
+     - ``g_port[0]``
+     - 21,368
+     - 2,658
+     - 1,604.5
+     - 30
      - ``u_fault.gap`` to ``u_fault.run``
    * - dzh_mac_rx
      - ``g_port[0]``
@@ -148,10 +148,10 @@ period, and levels count the cells between the launch and capture points of the 
      - ``line.beat`` input to ``close_tags``
    * - dzh_parse
      - ``g_port[0]``
-     - 25,457
-     - 3,203
-     - 752
-     - 34
+     - 24,739
+     - 3,135
+     - 777.3
+     - 37
      - ``frame.beat`` input to ``fields``
    * - dzh_feed
      - ``g_venue[0]``
@@ -190,9 +190,9 @@ period, and levels count the cells between the launch and capture points of the 
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
-     - 17,298
-     - 2,460
-     - 1,728
+     - 17,042
+     - 2,449
+     - 1,721.9
      - 16
      - ``tx.abort_req`` input to ``u_gbx.hold``
    * - dzh_host
@@ -212,12 +212,14 @@ period, and levels count the cells between the launch and capture points of the 
 
 Area includes the fakeram macros at their Liberty area.
 
-The rows of dzh_mac_rx, dzh_book, dzh_host and dzh_ts were measured on the RTL of this release by
-``make synth-mac_rx``, ``make synth-book``, ``make synth-host`` and ``make synth-ts``, run one at
-a time on four shared cores. The book run took 5.6 minutes with a peak of 0.66 GB, including the
+The rows of dzh_pcs_rx, dzh_mac_rx, dzh_parse, dzh_book, dzh_pcs_tx, dzh_host and dzh_ts were
+measured on the RTL of this release by ``make synth-<unit>``, run one at a time on four shared
+cores. The book run took 5.6 minutes with a peak of 0.66 GB, including the
 elaboration of the whole design that the later runs reused. The host run took 6.1 minutes with a
-peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB. The
-peaks are summed over the processes of a run. In the host row, ``u_tbl.staging`` is the table
+peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB.
+The dzh_pcs_rx, dzh_parse and dzh_pcs_tx runs took 110 s, 217 s and 139 s, each with a peak of
+about 0.5 GB in its largest process, and gave the same figures as the synthesis runs made for their
+layouts (see Layout). The peaks of the first four runs are summed over the processes of a run. In the host row, ``u_tbl.staging`` is the table
 write data, whose flops drive ``tbl.req`` directly.
 
 The rows of dzh_feed and dzh_trig were measured by ``make synth-feed`` and ``make synth-trig``
@@ -228,13 +230,6 @@ since gained only the reject codes of the wrong-port refusal, which neither unit
 dzh_ord row was measured by ``make synth-ord`` with the host TX buffers in one RAM, in 30.3
 minutes and 1,380 s of CPU time with a peak of 1.5 GB. It predates the ACK fix of the session
 logic (dzh_ord_sess), the only later change to dzh_ord.
-
-The rows of dzh_parse and dzh_pcs_tx come from earlier runs of ``make synth-parse`` and
-``make synth-pcs_tx``, made before both units served their CSR reads from dzh_csr_read and, for
-dzh_pcs_tx, before the reset of the TX scrambler. The dzh_pcs_rx row comes from the first run of
-the flow by ``make synth``, made before later changes to dzh_pcs_rx, among them the move of its
-CSR reads into dzh_csr_read and the RX FIFO restart fix. None of the three has been synthesized
-again on the RTL of this release.
 
 dzh_ord keeps a combinational path of 31 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.

@@ -748,6 +748,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 24.7
      - 5,884
+   * - dzh_host, event queue block
+     - ``u_host_u_evt``, large build
+     - 20,719
+     - 2,901.6
+     - 44.5
+     - 1,456.4
+     - 36.6
+     - 1,679.0
+     - 28.3
+     - 0
+     - 41.4
+     - 7,372
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -779,6 +791,11 @@ by ``make pnr-report``:
   allows (see Layout). Its worst setup path at the slow corner runs from the ``entry`` input to
   the ``malformed_event`` output, which crosses the block without a flop and so spends both port
   delays.
+* dzh_host event queue block: ``make pnr PNR_UNIT=u_host_u_evt NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`` (18,002 cells, 2,071.8 ps before
+  placement). After the clock tree, 358 endpoints missed hold, and the repair
+  placed 3,237 hold buffers. Its worst setup path at both corners runs from the ``rst`` input to
+  the ``m_axis_tvalid`` output.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1070,7 +1087,7 @@ Block layouts
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
 threads, and its figures are in Results. ``u_ord_g_port_0_u_port`` meets every sign-off criterion.
 The first layout of ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints
-missed hold by up to 198 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058
+missed hold by up to 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058
 hold buffers placed and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold
 buffers and the block meets every sign-off criterion. No other block has been laid out.
 

@@ -1085,11 +1085,45 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads, and its figures are in Results. ``u_ord_g_port_0_u_port`` meets every sign-off criterion.
-The first layout of ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints
-missed hold by up to 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058
-hold buffers placed and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold
-buffers and the block meets every sign-off criterion. No other block has been laid out.
+threads. Three blocks meet every sign-off criterion, and their figures are in Results:
+``u_ord_g_port_0_u_port``, ``g_venue_0_u_feed_u_walk`` and ``u_host_u_evt``. The first layout of
+``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints missed hold by up to
+211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed
+and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.
+
+The two blocks with fakeram macros stop in clock tree synthesis, because the tree reaches the
+macro clock pins far later than the flops:
+
+.. list-table:: Blocks with macros, after the clock tree
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Block
+     - Clock tree
+     - Outcome
+   * - ``g_venue_0_u_book_unit_g_bank_0_u_bank`` (15,636 cells, 20 macros)
+     - Flow default
+     - Clock latency 1,412.6 ps at a macro against 806.2 ps at a flop. Hold missed by up to
+       866.1 ps at the macro inputs on 2,690 endpoints. The repair stopped at the 40 % budget
+       with 11,247 hold buffers placed and 272.3 ps still missing.
+   * - The same
+     - Macro clusters of one sink within 20 um, buffers every 60 um
+     - The clustering found no solution and the clock tree step stopped.
+   * - The same
+     - Macro clusters of two sinks within 100 um, buffers every 60 um
+     - Latency 1,242.1 ps at a macro against 755.9 ps at a flop, hold missed by up to 675.6 ps
+       before the repair, which was not run.
+   * - ``u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank`` (17,122 cells, 16 macros)
+     - Flow default
+     - Hold missed by up to 923.4 ps at the macro inputs on 1,972 endpoints. The run was
+       stopped after 2,040 repair iterations with 490.8 ps still missing.
+
+The macros of a bank spread over about 200 by 300 um, while its flops sit in a cluster of about
+80 by 45 um, and the flow builds one tree for the macros and another for the flops. The
+macro tree's leaf nets average about 700 um, and the latency balancing of the flow inserted only
+5 delay buffers into the flop tree. A floorplan that places each macro next to its own logic, or a
+clock tree that balances the two trees, has not been tried. The other blocks have not been laid
+out.
 
 Logic outside the blocks
 ^^^^^^^^^^^^^^^^^^^^^^^^

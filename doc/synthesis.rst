@@ -1118,6 +1118,11 @@ macro clock pins far later than the flops:
      - Hold missed by up to 923.4 ps at the macro inputs on 1,972 endpoints. The run was
        stopped after 2,040 repair iterations with 490.8 ps still missing.
 
+The second and third rows were run with ``make pnr PNR_TARGET=cts SKIP_CTS_REPAIR_TIMING=1`` and
+``CTS_ARGS`` holding the flow's two default options and ``-macro_clustering_size``,
+``-macro_clustering_max_diameter`` and ``-distance_between_buffers``. These settings are not in
+``syn/config.mk``.
+
 The macros of a bank spread over about 200 by 300 um, while its flops sit in a cluster of about
 80 by 45 um, and the flow builds one tree for the macros and another for the flops. The
 macro tree's leaf nets average about 700 um, and the latency balancing of the flow inserted only

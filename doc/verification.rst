@@ -137,12 +137,15 @@ listed in ``dv/lists/*.known`` and in the README.
 ``make gate`` was run end to end on the current RTL, and both gate-level simulations pass, in
 37.5 minutes on two cores with a peak of 8.21 GB.
 
-Not yet covered: the gate-level runs with the speed script, the layout of dzh_feed, dzh_book,
-dzh_trig, dzh_risk, dzh_ord and dzh_host, and the cover points listed in ``dv/coverage/bins.known``.
-``make test-long`` was run on the final RTL of this release, and its 10 tests pass. The testbench's
-model of the RX FIFO reader does not follow the bytes dropped by a lock loss inside a frame or the
-random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst empties the entries in
-the write pipeline.
+Not run: ``make gate GATE_ABC=speed`` (the gate-level runs use the fast mapping), the layout of
+the dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host blocks beyond those listed in
+Synthesis and timing (Block layouts), and ``make synth`` on the whole large build (see Synthesis
+and timing, Whole design). Not hit: the cover points listed in ``dv/coverage/bins.known``. The
+25G abort, where the error block and the next block share a word, is tested in the pcs_tx unit
+testbench only. ``make test-long`` was run on the final RTL of this release, and its 26 tests
+pass. The testbench's model of the RX FIFO reader does not follow the bytes dropped by a lock loss
+inside a frame or the random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst
+empties the entries in the write pipeline.
 
 Bus request counts
 ~~~~~~~~~~~~~~~~~~

@@ -244,21 +244,63 @@ Whole design
 ~~~~~~~~~~~~
 
 ``make synth`` has not been run on the whole large build, because its 34 instances are
-synthesized one by one before the top is timed, and on the shared machine a single large instance
-takes from 17 minutes (``g_venue_0_u_trig``) to 87 minutes (``u_risk_unit``). The crossings were
-timed by partial links instead.
+synthesized one by one before the top is timed, and on the shared machine ``u_risk_unit`` alone
+has taken from 43 to 87 minutes. The crossings were timed by partial links instead.
 
-On the large build, ``syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig
---instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` linked dzh_trig of venue 0, dzh_risk and
-dzh_ord under the top with every other instance a black box. The dzh_risk netlist is that of the
-row above, and the dzh_ord netlist that of the RTL before the host TX buffers moved into one RAM,
-whose dzh_ord row gave 444,613 cells, 62,909 um\ :sup:`2` and 577.0 ps. The link has not been run
-with the current dzh_ord. The dzh_trig netlist is from the earlier ``make synth-trig`` of the row
-above, whose dzh_trig sources are unchanged. The register package has since gained only the
-reject code constants, which dzh_trig does not use. The dzh_trig instance of venue 1 is the same
-RTL with another ``VENUE`` and was not linked. The linked part holds 845,993 cells, and the run
-took 6.5 minutes with a peak of 2.6 GB, including the timing of each instance alone. An earlier
-link of dzh_trig and dzh_risk alone gave the same figures for those two.
+On the large build, ``syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance
+dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` synthesized dzh_trig of venue 0, dzh_risk and
+dzh_ord from the current RTL, timed each of them alone and then linked the three under the top
+with every other instance a black box. All three netlists come from this one run. No earlier
+large-build netlist of dzh_trig or dzh_risk had been kept, so none was reused. The dzh_trig
+instance of venue 1 is the same RTL with another ``VENUE`` and was not linked.
+
+The run took 45.8 minutes on two cores and 3,548 s of CPU time. Yosys took 5.1 minutes for
+dzh_trig, 30.2 minutes for dzh_ord and 43.1 minutes for dzh_risk, with dzh_ord started once
+dzh_trig was done, and the peak of 3.5 GB came while dzh_risk and dzh_ord were mapped together.
+The timing of the link itself took 1.8 minutes with a peak of 2.5 GB.
+
+.. list-table:: Linked instances timed alone, large build, slow corner, before placement
+   :header-rows: 1
+   :widths: 14 12 12 10 8 44
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - dzh_trig
+     - 65,143
+     - 32,820
+     - 1,495.3
+     - 22
+     - ``book.state`` input to ``u_eval.record``
+   * - dzh_risk
+     - 334,940
+     - 475,837
+     - 69.3
+     - 45
+     - ``dec.copy`` input to ``u_check.item_s1``
+   * - dzh_ord
+     - 391,508
+     - 57,859
+     - 592.5
+     - 30
+     - ``risk.order`` input to ``risk.tx_start`` output
+
+dzh_trig gave the figures of its row in the unit table. dzh_ord has 3,408 cells more than its row
+and 8.5 ps more slack. Its session logic has changed since that row was measured, so that an
+exchange ACK whose verdict comes with or one cycle ahead of its TCP fields is applied.
+dzh_risk has the RTL of its row, yet it came out with 1,291 cells fewer and 69.3 ps in place of
+154.3 ps, which is 230.7 ps short of the 300 ps margin. ``syn/synth.py --instance
+dzh_t2t_u_risk_unit`` was then run twice more, side by side. On the current RTL it gave a netlist
+identical to that of the link. On the RTL from before the host TX buffers moved into one RAM, with
+the same dzh_risk sources, it gave 336,231 cells and 154.3 ps again. The mapping of dzh_risk
+therefore depends on the rest of the design read in the same elaboration, and its worst slack
+moved by 85 ps with no change to its own RTL. On the limiting path of both netlists, about
+1,980 ps of the arrival time is spent in a chain of 34 ``BUFx2`` cells of fan-out 10, which the
+ABC buffering step built for a single ``dec.copy`` bit, and the two differ only in the logic
+after the chain.
 
 .. list-table:: Crossings of the large build, slow corner, before placement
    :header-rows: 1
@@ -269,38 +311,42 @@ link of dzh_trig and dzh_risk alone gave the same figures for those two.
      - Levels
      - Worst path
    * - dzh_trig to dzh_risk
-     - 677.1
-     - 43
+     - 592.2
+     - 45
      - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
    * - dzh_risk to dzh_ord
-     - 1,585.4
-     - 34
-     - ``risk.order`` flop in dzh_risk to ``g_port[0].u_port.ipid`` in dzh_ord
+     - 1,444.0
+     - 33
+     - ``risk.hostres_rsp`` flop in dzh_risk to ``u_host_store.stage_beats`` in dzh_ord
    * - dzh_ord to dzh_risk
-     - 1,335.1
+     - 1,420.5
      - 36
      - a flop in dzh_ord to ``u_check.u_session.start_q1`` (``risk.tx_start``) in dzh_risk
    * - dzh_risk through dzh_ord back to dzh_risk
-     - 1,675.9
-     - 28
+     - 1,697.7
+     - 31
      - ``risk.order`` flop in dzh_risk through dzh_ord to ``u_check.u_session.start_q1``
    * - dzh_risk to dzh_trig, dzh_trig to dzh_ord, dzh_ord to dzh_trig
      - no path
      -
      -
-   * - Worst path of the link (845,993 cells)
-     - 593.2
-     - 52
-     - ``g_venue[0].u_instr.g_limit_late[1].index_q`` to ``u_check.pending_now``, both in
-       dzh_risk
+   * - Worst path of the link (791,597 cells)
+     - 507.0
+     - 55
+     - ``g_venue[0].u_instr.g_limit_late[0].index_q`` to ``commit``, both in dzh_risk
 
-The path that limits dzh_risk when it is timed alone (154.3 ps) is the dzh_trig to dzh_risk
-crossing. Launched by the ``dec.copy`` flop in dzh_trig, whose clock to output delay is 100.6 ps,
-in place of the 620.6 ps input delay, it meets the clock by 677.1 ps. Between its own flops
-dzh_risk meets the clock by 593.2 ps. The round trip from dzh_risk through dzh_ord takes in every
-path from ``risk.order`` through dzh_ord to ``risk.tx_start``, so that loop meets the clock by
-1,675.9 ps on the large build. Its worst path starts at an order flop that also drives
-``hostq.reject``, under which name the timing report lists it.
+The path that limits dzh_risk when it is timed alone is the dzh_trig to dzh_risk crossing.
+Launched by the ``dec.copy`` flop in dzh_trig, whose clock to output delay is 100.6 ps, in place
+of the 620.6 ps input delay, it meets the clock by 592.2 ps. Between its own flops dzh_risk meets
+the clock by 507.0 ps. The round trip from dzh_risk through dzh_ord takes in every path from
+``risk.order`` through dzh_ord to ``risk.tx_start``, so that loop meets the clock by 1,697.7 ps
+on the large build. Its worst path starts at the flop of ``risk.order[1064]``, which also drives
+``hostq.reject[659]``, the name under which the timing report lists it.
+
+The earlier link of the same three instances used the dzh_ord netlist from before the host TX
+buffers moved into one RAM (444,613 cells, 577.0 ps) and the dzh_risk netlist of the unit table
+(154.3 ps). It gave 677.1 ps from dzh_trig to dzh_risk, 1,675.9 ps for the loop and 593.2 ps
+for the worst path of the link, in 845,993 cells.
 
 The first partial link, of the small build's ``g_venue_0_u_trig``, ``u_risk_unit``, ``u_ord``,
 ``u_host`` and ``u_ts_unit``, stalled in its first search because of the tie nets described under

@@ -189,8 +189,8 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (`doc/synthesis.rst`, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
-| dzh_ord size | 388,100 cells (`make synth-ord` on this release's RTL, 584.0 ps), smaller than before (444,613) with the host TX buffers in one RAM but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 31 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk met the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord, which was run with the dzh_ord netlist of the RTL before the RAM and not again (`doc/synthesis.rst`, Whole design). |
-| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists (845,993 cells, worst path 593.2 ps inside dzh_risk, every crossing 677.1 ps or more, 6.5 minutes, 2.6 GB), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
+| dzh_ord size | 391,508 cells and 592.5 ps when timed alone on this release's RTL (Synthesis and timing, Whole design), smaller than before the host TX buffers moved into one RAM (444,613) but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
+| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` checks each start against the release formula within the TX gearbox wait, clock crossing and rx_bytes latency, not to the cycle. The start after an abort follows exactly one idle block only at 10G at the top level; the 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |

@@ -157,8 +157,8 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Code and cover point coverage over `make test` | 98.3 % of lines and 96.7 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
-| Synthesis, slow corner, before placement | see `doc/synthesis.rst`; dzh_risk timed alone misses the 300 ps margin by 145.7 ps (see known issues) | `make synth-<unit>` |
-| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 677.1 ps, risk through ord back to risk 1,675.9 ps, worst path of the link 593.2 ps (inside dzh_risk), with the dzh_ord netlist of the RTL before the host TX buffers moved into one RAM | `syn/synth.py --reuse --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` after `make synth-trig`, `make synth-risk`, `make synth-ord` |
+| Synthesis, slow corner, before placement | every unit timed alone keeps the 300 ps margin except dzh_risk, the lowest being dzh_ord at 592.5 ps and dzh_parse at 777.3 ps (Synthesis and timing, Results); dzh_risk misses it by 230.7 ps (see known issues) | `make synth-<unit>`, and for dzh_ord and dzh_risk the link command below |
+| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 592.2 ps, risk through ord back to risk 1,697.7 ps, worst path of the link 507.0 ps (inside dzh_risk) | `syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` |
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
 | Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
@@ -194,9 +194,9 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | Worst slack 154.3 ps before placement when the unit is timed alone (`make synth-risk` on this release's RTL, 336,231 cells, 43 levels from `dec.copy` to `u_check.item_s1`), 145.7 ps short of the 300 ps margin. The previous RTL gave 280.2 ps on the same path, the best figure so far, and the mapping of this path moves by more than 100 ps with small changes elsewhere in the unit. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 677.1 ps, and dzh_risk's worst path between its own flops by 593.2 ps (Synthesis and timing, Whole design). Three attempts at the RTL have not reached the margin for the unit alone. |
-| dzh_ord size | 388,100 cells (`make synth-ord` on this release's RTL, 584.0 ps), smaller than before (444,613) with the host TX buffers in one RAM but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 31 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk met the clock by 1,675.9 ps in the large link of dzh_trig, dzh_risk and dzh_ord, which was run with the dzh_ord netlist of the RTL before the RAM and not again (`doc/synthesis.rst`, Whole design). |
-| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists (845,993 cells, worst path 593.2 ps inside dzh_risk, every crossing 677.1 ps or more, 6.5 minutes, 2.6 GB), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
+| dzh_risk timing margin | Worst slack 69.3 ps before placement when the unit is timed alone on this release's RTL (`syn/synth.py --link --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`, 334,940 cells, 45 levels from `dec.copy` to the first check stage), 230.7 ps short of the 300 ps margin. About 1,980 ps of that path is a chain of 34 BUFx2 cells that the ABC buffering built for one `dec.copy` bit. The mapping depends on the rest of the design read in the same elaboration: the same dzh_risk RTL gave 154.3 ps when the design was read before the host TX buffers of dzh_ord moved into one RAM, and the RTL before the wrong-port refusal gave 280.2 ps, the best figure so far. The path is the crossing from dzh_trig, timed alone against the assumed 620.6 ps input delay. Linked with dzh_trig it meets the clock by 592.2 ps, and dzh_risk's worst path between its own flops by 507.0 ps (Synthesis and timing, Whole design). Three attempts at the RTL have not reached the margin for the unit alone, and a fan-out fix of `dec.copy` inside dzh_risk has not been tried. |
+| dzh_ord size | 391,508 cells and 592.5 ps when timed alone on this release's RTL (Synthesis and timing, Whole design), smaller than before the host TX buffers moved into one RAM (444,613) but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
+| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` accepts a start from one cycle before to three cycles after the range that the release formula gives over the possible arrival cycles and TX gearbox waits (one cycle of clock crossing each way and up to two of rx_bytes latency), not the exact cycle. The exact cycle is checked by `ord_release` in the order unit testbench. The start after an abort follows exactly one idle block only at 10G at the top level. The 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |

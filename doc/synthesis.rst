@@ -176,17 +176,17 @@ period, and levels count the cells between the launch and capture points of the 
      - ``book.state`` input to ``u_eval.record``
    * - dzh_risk
      - ``u_risk_unit``
-     - 336,231
-     - 475,959
-     - 154.3
-     - 43
+     - 334,940
+     - 475,837
+     - 69.3
+     - 45
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 388,100
-     - 57,439
-     - 584.0
-     - 31
+     - 391,508
+     - 57,859
+     - 592.5
+     - 30
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -219,27 +219,28 @@ elaboration of the whole design that the later runs reused. The host run took 6.
 peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB.
 The dzh_pcs_rx, dzh_parse and dzh_pcs_tx runs took 110 s, 217 s and 139 s, each with a peak of
 about 0.5 GB in its largest process, and gave the same figures as the synthesis runs made for their
-layouts (see Layout). The peaks of the first four runs are summed over the processes of a run. In the host row, ``u_tbl.staging`` is the table
-write data, whose flops drive ``tbl.req`` directly.
+layouts (see Layout). The peaks of the first four runs are summed over the processes of a run.
+In the host row, ``u_tbl.staging`` is the table write data, whose flops drive ``tbl.req``
+directly.
 
 The rows of dzh_feed and dzh_trig were measured by ``make synth-feed`` and ``make synth-trig``
 on the unit sources of this release, dzh_feed after the line's take became one bit wide with the
 read position worked out ahead of it, and dzh_trig after it began to form the product of price
 and quantity and to register the decision's fan-out fields in four copies. The packages have
 since gained only the reject codes of the wrong-port refusal, which neither unit uses. The
-dzh_ord row was measured by ``make synth-ord`` with the host TX buffers in one RAM, in 30.3
-minutes and 1,380 s of CPU time with a peak of 1.5 GB. It predates the ACK fix of the session
-logic (dzh_ord_sess), the only later change to dzh_ord.
+dzh_ord and dzh_risk rows are the instances timed alone in the link of this release's RTL under
+Whole design, which synthesizes them as ``make synth-ord`` and ``make synth-risk`` do.
 
-dzh_ord keeps a combinational path of 31 levels from its ``risk`` inputs back to
+dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
 
-The dzh_risk row was measured by ``make synth-risk`` on the current RTL, after the reservation
-stage gained the flop and compare of REJ_WRONG_PORT. It meets the clock by 154.3 ps, 145.7 ps short
-of the 300 ps margin, on a path from a copied decision field to the first check stage. The
-compare is not on that path. The run before the change gave 280.2 ps over 41 levels on the same
-path, and the RTL before the decision fields were copied in dzh_trig gave 33.5 ps over 45 levels,
-so the mapping of this path moves by more than 100 ps with a small change elsewhere in the unit.
+dzh_risk meets the clock by 69.3 ps, 230.7 ps short of the 300 ps margin, on a path from a
+copied decision field to the first check stage, of which about 1,980 ps is a chain of 34 BUFx2
+cells that ABC built for one ``dec.copy`` bit. The same dzh_risk RTL gave 154.3 ps when the
+design around it was that of the host TX buffers in flops (see Whole design), the RTL before the
+reservation stage gained the compare of REJ_WRONG_PORT gave 280.2 ps over 41 levels on the same
+path, and the RTL before the decision fields were copied in dzh_trig gave 33.5 ps over 45 levels.
+The mapping of this path therefore moves by more than 100 ps with changes elsewhere in the design.
 
 Where the cells go was measured once by a hierarchical Yosys run without ABC, with the other
 units as black boxes, which no make target runs. Its counts are generic Yosys gates, not ASAP7
@@ -301,11 +302,12 @@ The timing of the link itself took 1.8 minutes with a peak of 2.5 GB.
      - 30
      - ``risk.order`` input to ``risk.tx_start`` output
 
-dzh_trig gave the figures of its row in the unit table. dzh_ord has 3,408 cells more than its row
-and 8.5 ps more slack. Its session logic has changed since that row was measured, so that an
+dzh_trig gave the figures of its row in the unit table. dzh_ord has 3,408 cells more than the
+earlier ``make synth-ord`` run (388,100 cells, 584.0 ps) and 8.5 ps more slack. Its session logic
+has changed since that run, so that an
 exchange ACK whose verdict comes with or one cycle ahead of its TCP fields is applied.
-dzh_risk has the RTL of its row, yet it came out with 1,291 cells fewer and 69.3 ps in place of
-154.3 ps, which is 230.7 ps short of the 300 ps margin. ``syn/synth.py --instance
+dzh_risk has the RTL of the earlier ``make synth-risk`` run (336,231 cells, 154.3 ps), yet it came
+out with 1,291 cells fewer and 69.3 ps in place of 154.3 ps, which is 230.7 ps short of the 300 ps margin. ``syn/synth.py --instance
 dzh_t2t_u_risk_unit`` was then run twice more, side by side. On the current RTL it gave a netlist
 identical to that of the link. On the RTL from before the host TX buffers moved into one RAM, with
 the same dzh_risk sources, it gave 336,231 cells and 154.3 ps again. The mapping of dzh_risk
@@ -422,7 +424,7 @@ delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, 
 the linked instances are not timed.
 
 A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
-tried. The rows of the unit table add up to 1,910,026 cells in 34 instances. ``make synth-risk``
+tried. The rows of the unit table add up to 1,912,143 cells in 34 instances. ``make synth-risk``
 held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
 a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
 67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6
@@ -610,7 +612,7 @@ rows to match the frame length that txi reports. The host beat passes a 16-to-1 
 the staging rows before the field patch and ``tx_beat``.
 
 ``make synth-ord`` on this RTL gives dzh_ord 388,100 cells and 57,438.6 um\ :sup:`2` with a
-worst slack of 584.0 ps (unit table above), against 444,613 cells and 62,909 um\ :sup:`2` with
+worst slack of 584.0 ps (before the ACK fix of dzh_ord_sess, see Whole design), against 444,613 cells and 62,909 um\ :sup:`2` with
 the flops, so the change saves about 5,470 um\ :sup:`2`. The store alone, synthesized by
 ``syn/synth.py --block`` as ``u_ord.u_host_store``, has 72,847 cells with the two macros, 13,224
 flops and 12,916.5 um\ :sup:`2`, and meets the clock by 1,248.0 ps over 29 levels from the

@@ -424,7 +424,7 @@ delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, 
 the linked instances are not timed.
 
 A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
-tried. The rows of the unit table add up to 1,912,143 cells in 34 instances. ``make synth-risk``
+tried. The rows of the unit table add up to 1,917,828 cells in 34 instances. ``make synth-risk``
 held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
 a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
 67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6

@@ -157,7 +157,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Code and cover point coverage over `make test` | 98.3 % of lines and 96.7 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 129 s in all with 3 jobs | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
-| Synthesis, slow corner, before placement | every unit timed alone keeps the 300 ps margin except dzh_risk, the lowest being dzh_ord at 592.5 ps and dzh_parse at 777.3 ps (Synthesis and timing, Results); dzh_risk misses it by 230.7 ps (see known issues) | `make synth-<unit>`, and for dzh_ord and dzh_risk the link command below |
+| Synthesis, slow corner, before placement | every unit timed alone keeps the 300 ps margin except dzh_risk, the lowest being dzh_feed at 504.6 ps and dzh_ord at 592.5 ps (Synthesis and timing, Results); dzh_risk misses it by 230.7 ps (see known issues) | `make synth-<unit>`, and for dzh_ord and dzh_risk the link command below |
 | Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 592.2 ps, risk through ord back to risk 1,697.7 ps, worst path of the link 507.0 ps (inside dzh_risk) | `syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` |
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
 | Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |

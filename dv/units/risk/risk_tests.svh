@@ -148,6 +148,22 @@ task automatic test_queue_log();
   if (NUM_SESSIONS * 4 > LOG_ORDERS) expect_seen("REJ_LOG", reason_seen[REJ_LOG]);
 endtask
 
+// A session kill from host_traffic outranks a session or link fault, so a fixed window can pass
+// without one reject for the fault. Keep the fault for at least the given cycles and until a
+// decision is rejected for it, and fail at the bound.
+task automatic hold_until_rejected(dzh_reject_e reason, int cycles, int bound);
+  int earlier;
+  int waited;
+  earlier = reason_seen[reason];
+  for (waited = 0; waited < cycles || reason_seen[reason] == earlier; waited++) begin
+    if (waited == bound) begin
+      fail($sformatf("no %s within %0d cycles of the fault", reason.name(), bound));
+      return;
+    end
+    @(negedge clk);
+  end
+endtask
+
 task automatic test_random();
   pool_size = POOL;
   load_tables(300, 200);
@@ -170,10 +186,10 @@ task automatic test_random();
       repeat (30) @(negedge clk);
       csr_write(dzh_regs_pkg::RISK_CTRL, 0);
       for (int s = 0; s < NUM_SESSIONS; s++) down[s] = 1;
-      repeat (60) @(negedge clk);
+      hold_until_rejected(REJ_SESSION_DOWN, 60, 3000);
       for (int s = 0; s < NUM_SESSIONS; s++) down[s] = 0;
       port_up[0] = 0;
-      repeat (60) @(negedge clk);
+      hold_until_rejected(REJ_LINK, 60, 3000);
       port_up[0] = 1;
     end
   join

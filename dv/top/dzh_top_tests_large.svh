@@ -367,7 +367,9 @@ task automatic test_large_random();
   int undo_action, undo_session;
   int commit_slot, stall_slot;
   bit log_stalled = 0;
+  bit hold_down;
   int bucket_sessions[2] = '{1, 6};
+  int rule_session[NUM_VENUES][$];
   int forced_actions[$];
   start_up();
   if (!$value$plusargs("slots=%d", slots)) slots = 500;
@@ -401,13 +403,15 @@ task automatic test_large_random();
     for (int profile = 1; profile < 4; profile++) prog_limit(v, profile, random_limit());
     for (int i = 0; i < large_instruments; i++) begin
       risk_instr_t state;
+      int session;
       state.position = $urandom_range(600) - 300;
       state.notional = 64'($urandom_range(1000000));
       state.ref_px = 10000;
       state.profile = 8'($urandom_range(3));
       prog_risk_instr(v, i, state);
-      trade_rule(v, i, $urandom_range(NUM_SESSIONS - 1), 1'($urandom_range(1)),
-                 $urandom_range(500, 1));
+      session = $urandom_range(NUM_SESSIONS - 1);
+      trade_rule(v, i, session, 1'($urandom_range(1)), $urandom_range(500, 1));
+      rule_session[v].push_back(session);
     end
 
     // instrument 0 buys at its long limit and instrument 1 sells at its short limit
@@ -423,6 +427,8 @@ task automatic test_large_random();
       prog_risk_instr(v, 1, state);
       trade_rule(v, 0, 0, SIDE_BUY, 500);
       trade_rule(v, 1, 2, SIDE_SELL, 500);
+      rule_session[v][0] = 0;
+      rule_session[v][1] = 2;
     end
   end
 
@@ -442,7 +448,12 @@ task automatic test_large_random();
     if (slot == 3 * slots / 4) forced_actions.push_back(7);
 
     // kill switches, disabled sessions, closed sessions and a lost link last a few frames
-    if (undo_slot >= 0 && slot >= undo_slot) begin
+    // While no decision has been rejected with REJ_SESSION_DOWN, a session closed by the
+    // exchange stays down for up to 20 further slots, because a short closure can pass without
+    // a trade for it.
+    hold_down = undo_action == 7 && model.reject_count[REJ_SESSION_DOWN] == 0 &&
+        slot < undo_slot + 20;
+    if (undo_slot >= 0 && slot >= undo_slot && !hold_down) begin
       wait_settled(20);
       avoid_refills(300);
       case (undo_action)
@@ -537,8 +548,19 @@ task automatic test_large_random();
       bytes_t body;
       int count = $urandom_range(4, 1);
       tb_frame frame, copy;
+      int down_instr = -1;
+      int candidates[$];
+
+      // a trade for the closed session until it has seen a reject
+      if (undo_slot >= 0 && undo_action == 7 && model.session_down[undo_session] &&
+          model.reject_count[REJ_SESSION_DOWN] == 0) begin
+        candidates = rule_session[venue].find_index(x) with (x == undo_session);
+        if (candidates.size() > 0) down_instr = candidates[$urandom_range(candidates.size() - 1)];
+      end
+
       for (int m = 0; m < count; m++) begin
-        int instr = $urandom_range(large_instruments - 1);
+        int instr = (m == 0 && down_instr >= 0) ? down_instr :
+            $urandom_range(large_instruments - 1);
         logic [31:0] qty = $urandom_range(19) == 0 ? 0 :
             $urandom_range(9) == 0 ? $urandom_range(600, 200) : $urandom_range(60, 1);
         logic signed [31:0] price = $urandom_range(9) == 0 ? 10000 + $urandom_range(7000) - 3500 :

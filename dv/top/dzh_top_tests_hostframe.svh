@@ -262,6 +262,14 @@ task automatic test_hostframe_all_ports();
     chained = hostframe_chain[port].pop_front();
     hostframe_offer_raw(port, length);
   end
+
+  // Whether the planned runs fill both buffers of a port depends on what the other ports have
+  // in flight, so a port that missed is given further runs of three short frames on its own.
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int r = 0; r < 32 && hostframe_full_stalls[p] == 0; r++) begin
+      for (int k = 0; k < 3; k++) hostframe_offer_raw(p, $urandom_range(40, 1));
+      repeat (200) @(posedge core_clk);
+    end
   hostframe_drained(200);
   hostframe_watch = 0;
   u_txi.stall_percent = 20;

@@ -49,8 +49,9 @@ Running
        simulation). It is not part of CI.
 
 Every test has a cycle watchdog that fails it when it stops making progress. Each test line names
-the build it runs on. Of the 263 tests of ``make test``, 189 run on the large build and 74 on the
-small build.
+the build it runs on. Of the 287 tests of ``make test``, 201 run on the large build and 86 on the
+small build. The 24 tests whose names end in ``_seed`` and a number run a random test at another
+seed, each of which a seed sweep found failing.
 
 Test plan and cover points
 --------------------------

@@ -353,7 +353,9 @@ Tests
        for 50 frame slots, so the log room runs out. Instrument 0 of each venue buys at its long
        limit and instrument 1 sells at its short limit. The model predicts every order, reject,
        event, host frame, sequence number, counter and the risk state read back, and every reject
-       reason but REJ_NO_STATE must occur.
+       reason but REJ_NO_STATE must occur. While a session closed by an exchange reset has not yet
+       seen REJ_SESSION_DOWN, the first trade of each frame goes to an instrument whose rule names
+       it, and it stays down for up to 20 more frame slots until that reject comes.
    * - ``large_same_instrument``
      - large
      - Two decisions on one instrument where only the first fits MAX_LONG, at 10G in consecutive
@@ -505,7 +507,8 @@ Tests
        and always serves the port with the fewest frames waiting. Every frame must leave its
        port whole, in the order offered, padded to 60 bytes and with a good FCS, and no frame may
        be aborted, lost or doubled. The stream may stall only at a header, and every port must
-       have had both buffers full at least once.
+       have had both buffers full at least once. A port that has not gets up to 32 more runs of
+       three frames of up to 40 bytes after the planned frames.
    * - ``host_frames_mixed_f25o25``, ``host_frames_mixed_f25o10``
      - large
      - Session host frames of four sessions on both order ports, 150 per port, while triggers

@@ -144,7 +144,16 @@ Synthesis and timing (Block layouts), and ``make synth`` on the whole large buil
 and timing, Whole design). Not hit: the cover points listed in ``dv/coverage/bins.known``. The
 25G abort, where the error block and the next block share a word, is tested in the pcs_tx unit
 testbench only. ``make test-long`` was run on the final RTL of this release, and its 26 tests
-pass. The testbench's model of the RX FIFO reader does not follow the bytes dropped by a lock loss
+pass.
+
+A seed sweep ran 66 random tests of ``make test`` without coverage at other seeds, the top-level
+and order tests at seeds 2 to 19 and the unit tests at seeds 2 to 59, 2,138 runs in all. A seed
+is given as ``+verilator+seed+N`` after the one that ``scripts/run_tests.py`` passes, and lines
+with their own ``+seed=`` take N there as well. The 24 failing runs were added to ``make test``
+as ``<test>_seed<N>`` lines, and the README lists them under known issues. The latency, A/B
+arbitration, walker, trig, pcs_rx, mac_rx, parse and pcs_tx tests were not swept.
+
+The testbench's model of the RX FIFO reader does not follow the bytes dropped by a lock loss
 inside a frame or the random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst
 empties the entries in the write pipeline.
 

@@ -808,6 +808,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 41.4
      - 7,372
+   * - dzh_trig, rule evaluator block
+     - ``g_venue_0_u_trig_u_eval``, large build
+     - 35,508
+     - 4,377.6
+     - 50.4
+     - 940.8
+     - 73.6
+     - 1,797.9
+     - 34.0
+     - 0
+     - 57.1
+     - 11,694
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -844,6 +856,10 @@ by ``make pnr-report``:
   placement). After the clock tree, 358 endpoints missed hold, and the repair
   placed 3,237 hold buffers. Its worst setup path at both corners runs from the ``rst`` input to
   the ``m_axis_tvalid`` output.
+* dzh_trig rule evaluator block: ``make pnr PNR_UNIT=g_venue_0_u_trig_u_eval NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`` (24,570 cells,
+  1,127.1 ps before placement). After the clock tree, 815 endpoints missed hold, and the repair
+  placed 9,924 hold buffers, which make up most of the 35,508 cells after layout.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1133,8 +1149,9 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Three blocks meet every sign-off criterion, and their figures are in Results:
-``u_ord_g_port_0_u_port``, ``g_venue_0_u_feed_u_walk`` and ``u_host_u_evt``. The first layout of
+threads. Four blocks meet every sign-off criterion, and their figures are in Results:
+``u_ord_g_port_0_u_port``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt`` and
+``g_venue_0_u_trig_u_eval``. The first layout of
 ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints missed hold by up to
 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed
 and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.

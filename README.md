@@ -169,6 +169,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (4,496 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 558.8 and 26.5 ps at WC, 1,196.1 and 26.1 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
 | Layout of the dzh_host event queue block `u_host.u_evt` (20,719 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,456.4 and 36.6 ps at WC, 1,679.0 and 28.3 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
+| Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (35,508 cells after layout, 9,924 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 940.8 and 73.6 ps at WC, 1,797.9 and 34.0 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
 passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
@@ -205,7 +206,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Three blocks meet sign-off: the dzh_ord port block, the dzh_feed walker and the dzh_host event queue. The two blocks with fakeram macros, a dzh_book bank and a dzh_risk instrument bank, stop in clock tree synthesis because the tree reaches the macro clock pins later than the flops (486 to 606 ps later in the book bank): hold is missed by up to 866.1 ps (book) and 923.4 ps (risk) at the macro inputs, and the best of three clock tree settings on the book bank still leaves 675.6 ps. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Four blocks meet sign-off: the dzh_ord port block, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator. The two blocks with fakeram macros, a dzh_book bank and a dzh_risk instrument bank, stop in clock tree synthesis because the tree reaches the macro clock pins later than the flops (486 to 606 ps later in the book bank): hold is missed by up to 866.1 ps (book) and 923.4 ps (risk) at the macro inputs, and the best of three clock tree settings on the book bank still leaves 675.6 ps. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts (68.5 minutes to the end of `make test` alone before). `make test` took 60.4 minutes: builds done after 2,240 s, and 2,793 s of runs summed over tests, 20 % more than the run before, which was not traced to the build flags or the machine load. The builds of 26 testbenches with coverage and the runs of 245 tests come to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates the 18 tests added since (`make test` now runs 263, whose runs summed to 3,379 s in an 8-core run beside other jobs), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout and `make test-long`, took 20.8 minutes. |

@@ -278,7 +278,8 @@ module dzh_host_slow_port
 
   always_ff @(posedge clk) begin
     logic tail;
-    tail = queue_head ^ queue_count[0] ^ queue_count[1];
+    // with two rows queued the head row leaves this cycle, so a new row takes the head slot
+    tail = queue_head ^ queue_count[0];
     if (queue_push != '0) begin
       queue[tail] <= '{row: ROW_AW'(write_ptr), data: window[ROW_W-1:0]};
     end

@@ -423,6 +423,17 @@ below. Rows 29 and 33 were found by the proofs that the reading asked for.
        the acknowledgement section of the order port specification states both timings.
      - ``ord_ack`` (verdict from one cycle before to three cycles after the TCP fields, fails on
        the old RTL), ``host_frames_mixed_f25o25``
+   * - 37
+     - A slow-path frame could leave the host with a wrong last row. The row write queue of each
+       port holds two rows and writes one per cycle. With two rows queued, a row pushed in the
+       same cycle took the slot of the second row in place of the slot that the head row was
+       leaving, so when a frame's last beat queued two rows and a frame of the same port ended
+       in the next cycle, the first frame's last row was never written.
+     - major
+     - A row pushed while two are queued takes the head slot, which is written to the RAM in that
+       cycle.
+     - ``host_slow`` at seeds 17, 35, 43 and 46 and ``host_slow_small`` at seed 19 (each fails on
+       the old RTL)
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

@@ -21,6 +21,20 @@ Two builds ship from one top module, `dzh_t2t`: the large build (two venues, two
 16,384 instruments and 1,024 rules per venue, 8 sessions, 80-bit SerDes words) and the small build
 (one venue, one order port, 2,048 instruments, 256 rules, 2 sessions, 32-bit words).
 
+## Release 1.0
+
+This is release 1.0. Every feature of the requirements is built (see Features), and no known
+issue corrupts data or hangs the block. The release checks gave the results below on the RTL of
+this release, and each miss is listed under known issues with its figure and reason.
+
+| Check | Result | Command |
+|---|---|---|
+| CI on a clean clone with an empty HOME | CI_RESULT | `bash .ci/run` |
+| Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
+| Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
+| Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design has not been synthesized at once (see Whole design not timed) | `make synth-<unit>` |
+| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and four blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
+
 ## Documents
 
 | Document | Contents |
@@ -67,8 +81,8 @@ cores is not met (see CI time on two cores under known issues).
 
 ## Features
 
-The features below are built and pass their tests, apart from the one failing test named under
-known issues (10G back-to-back host frames).
+The features below are built and pass their tests, apart from the failing tests named under
+known issues (10G back-to-back host frames and the test aims missed at some seeds).
 
 - RX PCS at 10G and 25G: word gearbox, block lock, x^58 descrambler, byte-by-byte decode as each
   byte's last bit arrives, hi-BER and link fault monitors, an eight-entry clock-crossing FIFO with
@@ -200,7 +214,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
-| Test aims missed at some seeds | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) found seeds at which a test misses its own aim while every checked value matches the model. They run in `make test` as `<test>_seed<N>` and are listed in `dv/lists/*.known`: `book_host_traffic` and `book_host_traffic_small` at seeds 29, 42, 54 and 57 (no state write meets a message in flight), `large_random` at seed 18 (no reject with REJ_SESSION_KILL), `risk_small_random` at seeds 47, 50 and 57 (no reject with REJ_SESSION_DOWN or REJ_LINK while they are forced, found before the stimulus was changed to hold each fault until it is seen, and not yet rerun), and `host_tbl_timeout` at seed 30, where the testbench's random AXI4-Lite stalls make the command write and the status read take 44 cycles against a TBL_TIMEOUT of 28, so the engine has already timed out, as specified, when the test expects BUSY. |
+| Test aims missed at some seeds | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) found seeds at which a test misses its own aim while every checked value matches the model. The stimulus of `risk_random`, `large_random` and `host_frames_all_ports` was changed so that they reach their aims at the seeds found, and the following still miss theirs. They run in `make test` as `<test>_seed<N>` and are listed in `dv/lists/*.known`: `book_host_traffic` and `book_host_traffic_small` at seeds 29, 42, 54 and 57 (no state write meets a message in flight), `large_random` at seed 18 (no reject with REJ_SESSION_KILL), and `host_tbl_timeout` at seed 30, where the testbench's random AXI4-Lite stalls make the command write and the status read take 44 cycles against a TBL_TIMEOUT of 28, so the engine has already timed out, as specified, when the test expects BUSY. |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` accepts a start from one cycle before to three cycles after the range that the release formula gives over the possible arrival cycles and TX gearbox waits (one cycle of clock crossing each way and up to two of rx_bytes latency), not the exact cycle. The exact cycle is checked by `ord_release` in the order unit testbench. The start after an abort follows exactly one idle block only at 10G at the top level. The 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write would not be found, so the order would keep VSTATE_PENDING: an abortable order would be aborted at its release, and an immediate order's log records would wait for a verdict that has already passed. The interface specification (Trigger verdict state) places this beyond the decision pipeline, because 64 frames last over 500 cycles even at 25G. No test reaches it, and no proof covers the bound. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |

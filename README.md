@@ -24,8 +24,10 @@ Two builds ship from one top module, `dzh_t2t`: the large build (two venues, two
 ## Release 1.0
 
 This is release 1.0. Every feature of the requirements is built (see Features), and no known
-issue corrupts data or hangs the block. The release checks gave the results below on the RTL of
-this release, and each miss is listed under known issues with its figure and reason.
+issue corrupts data or hangs the block. The release checks gave the results below. Every run was
+made on the RTL of this release except for a one-line fix of the slow-path row queue in
+dzh_host_slow_port (Dezhou-T2T design review, row 37), which came after these runs. The CI row
+says how the fix was checked. Each miss is listed under known issues with its figure and reason.
 
 | Check | Result | Command |
 |---|---|---|

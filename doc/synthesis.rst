@@ -197,9 +197,9 @@ period, and levels count the cells between the launch and capture points of the 
      - ``tx.abort_req`` input to ``u_gbx.hold``
    * - dzh_host
      - ``u_host``
-     - 140,353
-     - 30,483
-     - 1,934.3
+     - 139,498
+     - 30,499
+     - 1,934.2
      - 12
      - ``tbl.rsp`` input to ``u_tbl.staging``
    * - dzh_ts
@@ -214,7 +214,8 @@ Area includes the fakeram macros at their Liberty area.
 
 The rows of dzh_pcs_rx, dzh_mac_rx, dzh_parse, dzh_book, dzh_pcs_tx, dzh_host and dzh_ts were
 measured on the RTL of this release by ``make synth-<unit>``, run one at a time on four shared
-cores. The book run took 5.6 minutes with a peak of 0.66 GB, including the
+cores. The dzh_host row is from a second run after the slow-path row queue fix, which changed
+it by 855 cells and 0.1 ps. The book run took 5.6 minutes with a peak of 0.66 GB, including the
 elaboration of the whole design that the later runs reused. The host run took 6.1 minutes with a
 peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB.
 The dzh_pcs_rx, dzh_parse and dzh_pcs_tx runs took 110 s, 217 s and 139 s, each with a peak of
@@ -424,7 +425,7 @@ delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, 
 the linked instances are not timed.
 
 A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
-tried. The rows of the unit table add up to 1,917,828 cells in 34 instances. ``make synth-risk``
+tried. The rows of the unit table add up to 1,916,973 cells in 34 instances. ``make synth-risk``
 held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
 a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
 67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6
@@ -820,6 +821,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 57.1
      - 11,694
+   * - dzh_ord, host TX injection block
+     - ``u_ord_u_txi``, large build
+     - 10,223
+     - 1,365.4
+     - 43.6
+     - 1,079.9
+     - 23.4
+     - 1,501.4
+     - 27.6
+     - 0
+     - 27.3
+     - 4,029
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -860,6 +873,10 @@ by ``make pnr-report``:
   ``syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`` (24,570 cells,
   1,127.1 ps before placement). After the clock tree, 815 endpoints missed hold, and the repair
   placed 9,924 hold buffers, which make up most of the 35,508 cells after layout.
+* dzh_ord host TX injection block: ``make pnr PNR_UNIT=u_ord_u_txi NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`` (9,243 cells, 1,265.1 ps before
+  placement). After
+  the clock tree, 216 endpoints missed hold, and the repair placed 680 hold buffers.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1149,8 +1166,8 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Four blocks meet every sign-off criterion, and their figures are in Results:
-``u_ord_g_port_0_u_port``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt`` and
+threads. Five blocks meet every sign-off criterion, and their figures are in Results:
+``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt`` and
 ``g_venue_0_u_trig_u_eval``. The first layout of
 ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints missed hold by up to
 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed

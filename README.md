@@ -35,7 +35,7 @@ says how the fix was checked. Each miss is listed under known issues with its fi
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design has not been synthesized at once (see Whole design not timed) | `make synth-<unit>` |
-| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and four blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
+| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and five blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
 ## Documents
 
@@ -186,6 +186,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
 | Layout of the dzh_host event queue block `u_host.u_evt` (20,719 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,456.4 and 36.6 ps at WC, 1,679.0 and 28.3 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
 | Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (35,508 cells after layout, 9,924 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 940.8 and 73.6 ps at WC, 1,797.9 and 34.0 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |
+| Layout of the dzh_ord host TX injection block `u_ord.u_txi` (10,223 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,079.9 and 23.4 ps at WC, 1,501.4 and 27.6 ps at BC | `syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`, `make pnr PNR_UNIT=u_ord_u_txi`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
 passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
@@ -222,7 +223,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Four blocks meet sign-off: the dzh_ord port block, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator. The two blocks with fakeram macros, a dzh_book bank and a dzh_risk instrument bank, stop in clock tree synthesis because the tree reaches the macro clock pins later than the flops (486 to 606 ps later in the book bank): hold is missed by up to 866.1 ps (book) and 923.4 ps (risk) at the macro inputs, and the best of three clock tree settings on the book bank still leaves 675.6 ps. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Five blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator. The two blocks with fakeram macros, a dzh_book bank and a dzh_risk instrument bank, stop in clock tree synthesis because the tree reaches the macro clock pins later than the flops (486 to 606 ps later in the book bank): hold is missed by up to 866.1 ps (book) and 923.4 ps (risk) at the macro inputs, and the best of three clock tree settings on the book bank still leaves 675.6 ps. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts. `make test` took 60.4 minutes of it, and its builds of 26 testbenches with coverage and runs of 245 tests came to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates 42 tests added since (`make test` now runs 287, whose runs summed to 5,296 s in the last 8-core run against about 2,793 s then), so a two-core run now would take longer, and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout, passed in 25.4 minutes. |

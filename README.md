@@ -227,4 +227,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts. `make test` took 60.4 minutes of it, and its builds of 26 testbenches with coverage and runs of 245 tests came to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates 42 tests added since (`make test` now runs 287, whose runs summed to 5,296 s in the last 8-core run against about 2,793 s then), so a two-core run now would take longer, and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout, passed in 25.4 minutes. |
-| Not run | `make gate GATE_ABC=speed` (the gate-level runs used the fast mapping), and the layout of dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host (see Layout of the large units). |
+| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those that meet sign-off or stop in clock tree synthesis (see Layout of the large units), and `make synth` on the whole large build (see Whole design not timed). |

@@ -48,10 +48,8 @@ Running
        in Verilator and a reset from X in Icarus (see Synthesis and timing, Gate-level
        simulation). It is not part of CI.
 
-The last clean-clone ``bash .ci/run`` with an empty HOME, on eight cores beside a layout, passed
-in 25.4 minutes on the RTL before the slow-path row queue fix (design review row 37), which
-changed one line of dzh_host_slow_port and was checked afterwards by ``make lint``, ``make elab``,
-every test of the host, top and top_25g lists and ``host_slow_prove``:
+The last clean-clone ``bash .ci/run`` with an empty HOME, on the eight cores of an otherwise idle
+machine, passed in 13.8 minutes on the RTL of this release:
 
 .. list-table::
    :header-rows: 1
@@ -60,17 +58,15 @@ every test of the host, top and top_25g lists and ``host_slow_prove``:
    * - Step
      - Result
    * - ``make lint``, ``make elab``
-     - Passed, 88 s
+     - Passed, 73 s
    * - ``make test``
-     - 271 passed, none failed, 16 known, 1,252 s (builds 560 s, runs 5,296 s summed)
+     - 276 passed, none failed, 11 known, 635 s (builds 322 s, runs 2,238 s summed)
    * - ``make coverage``
      - 98.4 % of lines, 96.9 % of branches, 66 of 68 bins
    * - ``make formal``
-     - 19 passed, 94 s with two jobs
+     - 19 passed, 74 s with two jobs
    * - ``make mutants``
-     - 28 killed, 1 shown equivalent, 1 waived, 86 s
-
-Five of the 16 known tests were the slow-path seeds that the fix makes pass.
+     - 28 killed, 1 shown equivalent, 1 waived, 44 s
 
 Every test has a cycle watchdog that fails it when it stops making progress. Each test line names
 the build it runs on. Of the 287 tests of ``make test``, 201 run on the large build and 86 on the
@@ -944,8 +940,8 @@ not run, so the cost of coverage over the whole suite is not known. The time of 
 Results
 ~~~~~~~
 
-``make coverage`` after the complete ``make test`` of the last clean-clone CI run (271 passed, none
-failed, 16 known, on the RTL before the slow-path row queue fix) reports 98.4 % of the RTL's lines
+``make coverage`` after the complete ``make test`` of the last clean-clone CI run (276 passed, none
+failed, 11 known) reports 98.4 % of the RTL's lines
 (3,029 of 3,078) and 96.9 % of its branches (1,880 of 1,940), with 66 of 68 cover point bins
 hit. ``ab_cg.case_cp.admit_drop`` is a known issue in
 ``dv/coverage/bins.known`` and ``reject_cg.reason_cp.no_state`` is excluded as unreachable.

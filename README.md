@@ -24,14 +24,14 @@ Two builds ship from one top module, `dzh_t2t`: the large build (two venues, two
 ## Release 1.0
 
 This is release 1.0. Every feature of the requirements is built (see Features), and no known
-issue corrupts data or hangs the block. The release checks gave the results below. Every run was
-made on the RTL of this release except for a one-line fix of the slow-path row queue in
-dzh_host_slow_port (Dezhou-T2T design review, row 37), which came after these runs. The CI row
-says how the fix was checked. Each miss is listed under known issues with its figure and reason.
+issue corrupts data or hangs the block. The release checks gave the results below. CI ran on the
+RTL of this release. The other runs predate a one-line fix of the slow-path row queue in
+dzh_host_slow_port (Dezhou-T2T design review, row 37), which CI covers. Each miss is listed under
+known issues with its figure and reason.
 
 | Check | Result | Command |
 |---|---|---|
-| CI on a clean clone with an empty HOME | passed in 25.4 minutes on eight cores: lint and elab of both builds, 271 tests passed and none failed with 16 known (five of them the slow-path seeds that the last fix makes pass), 98.4 % of lines and 96.9 % of branches, 19 proofs, 28 of 30 mutants killed with 1 shown equivalent and 1 waived. The run was made on the RTL before the one-line slow-path fix, which was then checked by lint, elab, the host, top and top_25g lists and its proof | `bash .ci/run` |
+| CI on a clean clone with an empty HOME | passed in 13.8 minutes on eight cores of an otherwise idle machine: lint and elab of both builds, 276 tests passed and none failed with 11 known, 98.4 % of lines and 96.9 % of branches, 66 of 68 bins, 19 proofs, 28 of 30 mutants killed with 1 shown equivalent and 1 waived | `bash .ci/run` |
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design has not been synthesized at once (see Whole design not timed) | `make synth-<unit>` |
@@ -171,7 +171,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
 | Code and cover point coverage over `make test` | 98.4 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
-| Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 94 s in all with 2 jobs in the last CI run | `make formal` |
+| Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 74 s in all with 2 jobs in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis, slow corner, before placement | every unit timed alone keeps the 300 ps margin except dzh_risk, the lowest being dzh_feed at 504.6 ps and dzh_ord at 592.5 ps (Synthesis and timing, Results); dzh_risk misses it by 230.7 ps (see known issues) | `make synth-<unit>`, and for dzh_ord and dzh_risk the link command below |
 | Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 592.2 ps, risk through ord back to risk 1,697.7 ps, worst path of the link 507.0 ps (inside dzh_risk) | `syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` |
@@ -226,5 +226,5 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Five blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator. The two blocks with fakeram macros, a dzh_book bank and a dzh_risk instrument bank, stop in clock tree synthesis because the tree reaches the macro clock pins later than the flops (486 to 606 ps later in the book bank): hold is missed by up to 866.1 ps (book) and 923.4 ps (risk) at the macro inputs, and the best of three clock tree settings on the book bank still leaves 675.6 ps. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage (`u_ord.u_host_store`, 72,847 cells with two macros) have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
-| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts. `make test` took 60.4 minutes of it, and its builds of 26 testbenches with coverage and runs of 245 tests came to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates 42 tests added since (`make test` now runs 287, whose runs summed to 5,296 s in the last 8-core run against about 2,793 s then), so a two-core run now would take longer, and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores, beside a layout, passed in 25.4 minutes. |
+| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts. `make test` took 60.4 minutes of it, and its builds of 26 testbenches with coverage and runs of 245 tests came to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates 42 tests added since (`make test` now runs 287), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores of an otherwise idle machine passed in 13.8 minutes (`make test` 635 s, runs 2,238 s summed). |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those that meet sign-off or stop in clock tree synthesis (see Layout of the large units), and `make synth` on the whole large build (see Whole design not timed). |

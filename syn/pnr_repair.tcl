@@ -8,7 +8,11 @@
 # they are: only the number of buffers the repair may insert is raised.
 set ::dzh_repair_buffer_percent 40
 
-if {[info procs repair_timing_helper] ne "" && [info procs dzh_repair_timing_flow] eq ""} {
+# the flow must still have the helper, otherwise the budget would silently fall back to 20 %
+if {[info procs dzh_repair_timing_flow] eq ""} {
+  if {[info procs repair_timing_helper] eq ""} {
+    error "pnr_repair.tcl: the flow has no repair_timing_helper to extend"
+  }
   rename repair_timing_helper dzh_repair_timing_flow
   proc repair_timing_helper { args } {
     dzh_repair_timing_flow {*}$args -max_buffer_percent $::dzh_repair_buffer_percent

@@ -85,8 +85,9 @@ codeword received in lock is formed from its 66 words. A codeword with a nonzero
 the decoder, which finds up to 7 symbol errors or flags the codeword uncorrectable. It keeps up
 with a codeword in error in every codeword, and its result is known at most 132 ``rx_clk`` cycles
 after the codeword's last word. The result is counted in CODEWORDS, CORRECTED, CORRECTED_SYMBOLS
-and UNCORRECTABLE. The corrections are not applied to the data, so a frame that a symbol error
-touched reaches dzh_mac_rx as received and gets its verdict from its FCS.
+and UNCORRECTABLE. The frames that a codeword with a nonzero syndrome touched are cancelled, as
+Cancel and settle describes. The codeword buffer, the corrected replay of cancelled frames and the
+bypass of correction are not part of this release, so a cancelled frame is lost.
 
 HI_SER follows the high symbol error state of Clause 91. Symbol errors are counted over windows of
 SER.WINDOW codewords, with each uncorrectable codeword counted as 8. HI_SER is asserted as soon as
@@ -139,6 +140,73 @@ takes the count past SER.LIMIT. A SER.WINDOW of 0 is taken as 1.
 The FEC events ride in the FIFO entries to the counters on ``clk``, as the other events of the
 front end do, so events made while the FIFO is restarting are not counted. LOCK_LOSSES of the RX
 PCS does not count in FEC mode, and ALIGN_LOSSES takes its place.
+
+Cancel and settle
+^^^^^^^^^^^^^^^^^
+
+Every line beat of a port in FEC mode holds bytes of one codeword only, because a codeword ends on
+an RX word boundary and a byte is forwarded in the word of its last bit. dzh_pcs_rx marks the
+stream for dzh_mac_rx with the fields of the line beat below. The marks pass the FIFO with the
+bytes, so they need no crossing of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``fec``
+     - The beat comes from dzh_fec_rx with alignment lock.
+   * - ``cw_last``
+     - The beat holds the last RX word of its codeword.
+   * - ``cw_left``
+     - RX words of the beat's codeword after the beat's own word, 0 with ``cw_last``.
+   * - ``cw_block``, ``cw_marker``
+     - The codeword position of the beat's last byte, as ``frame.cw`` below gives it.
+   * - ``cw_check``
+     - The syndrome of the oldest codeword whose ``cw_last`` has passed and that is not yet
+       checked. It comes before the ``cw_last`` of the next codeword and can share the beat of
+       its own ``cw_last``.
+   * - ``cw_bad``
+     - With ``cw_check``, the syndrome is nonzero.
+
+The ``cw_check`` beat of a codeword comes at most 6 cycles after its ``cw_last`` beat at the
+input of dzh_mac_rx.
+
+A frame touches a codeword when one of its bytes, its start or its terminate is in a beat of that
+codeword. The codeword of a frame's terminate is its last codeword, and for a frame whose FCS
+ends the last block of a codeword this is the next codeword.
+
+On an FEC port dzh_mac_rx gives the verdict at its usual time. A frame whose own checks fail gets
+its reason as without FEC, and that verdict is final. A frame that passes them gets VERDICT_CANCEL
+if an earlier codeword that it touched was found bad, and otherwise a good verdict with
+``waiting`` set. A waiting verdict is settled by exactly one later settle event of its port.
+When the ``cw_check`` of a codeword arrives, one settle event covers every frame of the port whose
+waiting verdict has been given and is not yet settled. Its range runs from the oldest to the
+newest of these frame ids, and frames inside the range that have a final verdict are left as they
+are. ``cancel`` is set when the syndrome was nonzero. The settle event is valid for one cycle on
+``frame.settle``, exactly 3 cycles after the ``cw_check`` beat, which is at least one cycle after
+the last verdict it covers. A codeword that no waiting frame ended in gives no settle event. A cut closes the frame in progress with VERDICT_CUT as without FEC, and a settle event with
+``cancel`` set then covers every waiting frame of the port, so no waiting verdict survives loss
+of alignment, ``rx_rst``, a mode change or a FIFO overflow. ``core_rst`` drops every waiting
+verdict.
+
+Each consumer of verdicts (the packet records of dzh_feed, the verdict table and the pending
+orders of dzh_ord and the slow path of dzh_host) treats a waiting good verdict as no verdict yet,
+and applies a settle event to every one of its frames of that port inside the range whose verdict
+is waiting, in the cycle it sees the event. A cancelled frame then counts as a frame with a bad
+verdict of reason VERDICT_CANCEL, so an order it triggered is aborted or reported, a packet
+accepted from it taints its range, and the slow path reports it as bad.
+
+dzh_mac_rx also gives ``frame.cw`` with each frame beat, for the release of abortable orders in
+dzh_ord. ``cw.fec`` is set on an FEC port, ``cw.left`` is the ``cw_left`` of the line beat that
+carried the frame beat's last byte, and ``cw.block`` is the index of that byte's 64B/66B block
+among the blocks of its codeword, 0 to 79, or 0 to 75 with ``cw.marker`` in a codeword that
+begins with the codeword marker. A frame's terminate block follows the block of its last FCS byte,
+so dzh_ord can tell from these fields, the frame's length and ``rx_bytes`` in which codeword the
+terminate lies and when its settle event comes. MAC_RX
+CANCELLED counts the frames with verdict VERDICT_CANCEL and the waiting frames settled with
+``cancel``.
 
 Transmit
 ^^^^^^^^

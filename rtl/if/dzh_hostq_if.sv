@@ -14,6 +14,7 @@ interface dzh_hostq_if;
   // slow path, parse to host
   dzh_frame_beat_t slow       [   NUM_PORTS];
   dzh_verdict_t    verdict    [   NUM_PORTS];
+  dzh_settle_t     settle     [   NUM_PORTS];
 
   // TX injection, host to ord host frame buffers
   dzh_axis_t       txi_beat;
@@ -26,6 +27,7 @@ interface dzh_hostq_if;
       input event_in,
       input slow,
       input verdict,
+      input settle,
       output txi_beat,
       input txi_ready
   );

@@ -7,6 +7,7 @@ interface dzh_parse_if;
   dzh_frame_beat_t   slow;
   dzh_verdict_t      verdict;
   dzh_link_t         link;
+  dzh_settle_t       settle;
 
   modport src(
       output payload,
@@ -14,7 +15,16 @@ interface dzh_parse_if;
       output tcp,
       output slow,
       output verdict,
-      output link
+      output link,
+      output settle
   );
-  modport snk(input payload, input frame_end, input tcp, input slow, input verdict, input link);
+  modport snk(
+      input payload,
+      input frame_end,
+      input tcp,
+      input slow,
+      input verdict,
+      input link,
+      input settle
+  );
 endinterface

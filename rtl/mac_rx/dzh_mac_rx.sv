@@ -267,6 +267,7 @@ module dzh_mac_rx
       verdict.valid <= close_valid;
     end
     verdict.good <= reason == VERDICT_GOOD;
+    verdict.waiting <= 1'b0;
     verdict.reason <= reason;
     verdict.port <= PORT_W'(PORT);
     verdict.frame_id <= close_id;
@@ -274,6 +275,8 @@ module dzh_mac_rx
   end
 
   assign frame.verdict = verdict;
+  assign frame.settle  = '0;
+  assign frame.cw      = '0;
 
   // registers
   localparam logic [15:0] ADDR_MAX_LEN = port_addr(8'(PORT), MAC_RX_MAX_LEN);

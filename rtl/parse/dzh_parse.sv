@@ -297,6 +297,7 @@ module dzh_parse
   assign parse.tcp = tcp;
   assign parse.verdict = frame.verdict;
   assign parse.link = frame.link;
+  assign parse.settle = frame.settle;
 
   // frame state update
   always_ff @(posedge clk) begin

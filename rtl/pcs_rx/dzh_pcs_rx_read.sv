@@ -143,6 +143,14 @@ module dzh_pcs_rx_read
     beat.data <= beat_next.data;
   end
 
+  assign beat.fec       = 1'b0;
+  assign beat.cw_last   = 1'b0;
+  assign beat.cw_check  = 1'b0;
+  assign beat.cw_bad    = 1'b0;
+  assign beat.cw_marker = 1'b0;
+  assign beat.cw_block  = '0;
+  assign beat.cw_left   = '0;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       beat.valid   <= 1'b0;

@@ -70,6 +70,7 @@ package dzh_pkg;
   localparam int COUNT_W = 5;
   localparam int FRAME_ID_W = 16;
   localparam int OFS_W = 14;
+  localparam int CW_LEFT_W = 7;
   localparam int TX_LANES = 16;
   localparam int TS_W = 64;
   localparam int SEQ_W = 64;
@@ -110,12 +111,28 @@ package dzh_pkg;
   //   an invalid block type or an invalid sync header inside the beat's span.
   //   cut closes a frame in progress because lock was lost, rx_rst was
   //   asserted or the FIFO overflowed.
+  //   On a port in FEC mode every beat holds bytes of one codeword only.
+  //   cw_last is set on the beat of a codeword's last RX word, and cw_left
+  //   gives the RX words of the beat's codeword after the beat's own word.
+  //   cw_block and cw_marker give the codeword position of the beat's last
+  //   byte as dzh_cw_pos_t does.
+  //   cw_check carries the syndrome of the oldest codeword whose cw_last has
+  //   passed and which is not yet checked (cw_bad when it is nonzero). It
+  //   always comes before the cw_last of the next codeword, and may share
+  //   the beat of its own cw_last.
   typedef struct packed {
     logic                  valid;
     logic                  start;
     logic                  term;
     logic                  error;
     logic                  cut;
+    logic                  fec;
+    logic                  cw_last;
+    logic                  cw_check;
+    logic                  cw_bad;
+    logic                  cw_marker;
+    logic [CW_LEFT_W-1:0]  cw_block;
+    logic [CW_LEFT_W-1:0]  cw_left;
     logic [COUNT_W-1:0]    count;
     logic [LANES-1:0][7:0] data;
   } dzh_line_beat_t;
@@ -149,18 +166,62 @@ package dzh_pkg;
     VERDICT_OVERSIZE = 4'd3,
     VERDICT_PREAMBLE = 4'd4,
     VERDICT_ERROR    = 4'd5,
-    VERDICT_CUT      = 4'd6
+    VERDICT_CUT      = 4'd6,
+    VERDICT_CANCEL   = 4'd7
   } dzh_verdict_e;
 
   // frame verdict, broadcast by mac_rx within two cycles of the terminate
+  //   waiting is set on an FEC port while the codeword of the frame's
+  //   terminate block is not checked. A waiting good verdict stays pending
+  //   until a settle event covers the frame, and a bad one is final.
   typedef struct packed {
     logic                  valid;
     logic                  good;
+    logic                  waiting;
     dzh_verdict_e          reason;
     logic [PORT_W-1:0]     port;
     logic [FRAME_ID_W-1:0] frame_id;
     logic [OFS_W-1:0]      length;
   } dzh_verdict_t;
+
+  // codeword settle event, mac_rx to the verdict consumers
+  //   Settles the waiting verdicts of frames first_id to last_id (modulo
+  //   2^FRAME_ID_W, inclusive) of the port, which become bad with reason
+  //   VERDICT_CANCEL when cancel is set and stay good otherwise. A settle
+  //   comes at least one cycle after the verdicts it covers, and the ranges
+  //   of a port follow each other without overlap.
+  typedef struct packed {
+    logic                  valid;
+    logic                  cancel;
+    logic [PORT_W-1:0]     port;
+    logic [FRAME_ID_W-1:0] first_id;
+    logic [FRAME_ID_W-1:0] last_id;
+  } dzh_settle_t;
+
+  // only the range fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic settle_covers(dzh_settle_t settle, logic [PORT_W-1:0] port,
+                                         logic [FRAME_ID_W-1:0] frame_id);
+    logic [FRAME_ID_W-1:0] offset;
+    logic [FRAME_ID_W-1:0] span;
+    offset = frame_id - settle.first_id;
+    span   = settle.last_id - settle.first_id;
+    return settle.valid && settle.port == port && offset <= span;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // codeword position of the frame beat, mac_rx to ord
+  //   fec is set while the port runs in FEC mode. block is the index of the
+  //   64B/66B block of the beat's last byte among the codeword's blocks
+  //   (0 to 79, or 0 to 75 when marker shows that the codeword begins with
+  //   the codeword marker), and left gives the RX words of the codeword
+  //   after the word of that byte.
+  typedef struct packed {
+    logic                 fec;
+    logic                 marker;
+    logic [CW_LEFT_W-1:0] block;
+    logic [CW_LEFT_W-1:0] left;
+  } dzh_cw_pos_t;
 
   // feed payload beat, parse to feed
   //   keep marks the lanes that hold UDP payload bytes (contiguous), and pofs

@@ -138,8 +138,11 @@ module dzh_t2t
     assign u_rxinfo.tcp[p]       = u_parse[p].tcp;
     assign u_rxinfo.link[p]      = u_parse[p].link;
     assign u_rxinfo.rx_bytes[p]  = u_frame[p].beat.ofs;
+    assign u_rxinfo.settle[p]    = u_parse[p].settle;
+    assign u_rxinfo.cw[p]        = u_frame[p].cw;
     assign u_hostq.slow[p]       = u_parse[p].slow;
     assign u_hostq.verdict[p]    = u_parse[p].verdict;
+    assign u_hostq.settle[p]     = u_parse[p].settle;
   end
 
   // decision path, one pipeline per venue

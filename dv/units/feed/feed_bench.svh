@@ -101,6 +101,8 @@
     line_b.frame_end = '0;
     line_b.tcp = '0;
     line_b.slow = '0;
+    line_a.settle = '0;
+    line_b.settle = '0;
   endtask
 
   // host bus

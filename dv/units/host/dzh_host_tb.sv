@@ -314,6 +314,7 @@ module dzh_host_tb;
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_slow_in
     assign u_hostq.slow[i] = slow_in[i];
     assign u_hostq.verdict[i] = verdict_in[i];
+    assign u_hostq.settle[i] = '0;
     assign u_ts.rx_mark[i] = mark_in[i];
     assign u_ts.rx_ts[i] = stamp_in[i];
     assign u_ts.tx_ts[i] = '0;

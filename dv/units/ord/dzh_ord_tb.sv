@@ -1156,6 +1156,8 @@ module dzh_ord_tb;
       u_rxinfo.frame_end[p] <= '0;
       u_rxinfo.link[p] <= '{link_up: 1'b1, block_lock: 1'b1, default: 1'b0};
       u_rxinfo.rx_bytes[p] <= '0;
+      u_rxinfo.settle[p] <= '0;
+      u_rxinfo.cw[p] <= '0;
     end
     for (int p = 0; p < NUM_FEED_PORTS; p++) begin
       if (!rst && rx_active[p]) begin
@@ -1184,6 +1186,7 @@ module dzh_ord_tb;
               u_rxinfo.verdict[p] <= '{
                   valid: 1'b1,
                   good: triggers[p][i].good,
+                  waiting: 1'b0,
                   reason: triggers[p][i].good ? VERDICT_GOOD : VERDICT_FCS,
                   port: 3'(p),
                   frame_id: 16'(triggers[p][i].frame),
@@ -1201,6 +1204,7 @@ module dzh_ord_tb;
         u_rxinfo.verdict[segment_port] <= '{
             valid: 1'b1,
             good: segment_good,
+            waiting: 1'b0,
             reason: segment_good ? VERDICT_GOOD : VERDICT_FCS,
             port: 3'(segment_port),
             frame_id: segment.frame_id,

@@ -257,6 +257,7 @@ module dzh_host
       .rst          (rst),
       .slow         (hostq.slow),
       .verdict      (hostq.verdict),
+      .settle       (hostq.settle),
       .rx_mark      (ts.rx_mark),
       .rx_ts        (ts.rx_ts),
       .m_axis_tvalid(m_axis_slow_tvalid),

@@ -8,6 +8,7 @@ module dzh_host_slow
     input  logic                                      rst,
     input  dzh_frame_beat_t                           slow         [NUM_PORTS],
     input  dzh_verdict_t                              verdict      [NUM_PORTS],
+    input  dzh_settle_t                               settle       [NUM_PORTS],
     input  logic            [NUM_PORTS-1:0]           rx_mark,
     input  logic            [NUM_PORTS-1:0][TS_W-1:0] rx_ts,
     output logic                                      m_axis_tvalid,
@@ -90,12 +91,14 @@ module dzh_host_slow
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     dzh_host_slow_port #(
+        .PORT(p),
         .ROWS(ROWS)
     ) u_port (
         .clk          (clk),
         .rst          (rst),
         .beat         (slow[p]),
         .verdict      (verdict[p]),
+        .settle       (settle[p]),
         .rx_mark      (rx_mark[p]),
         .rx_ts        (rx_ts[p]),
         .head_ready   (head_ready[p]),

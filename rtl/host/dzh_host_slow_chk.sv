@@ -1,6 +1,7 @@
 module dzh_host_slow_chk
   import dzh_pkg::*;
 #(
+    parameter  int  PORT     = 0,
     parameter  int  ROWS     = 64,
     parameter  int  FRAMES   = 4,
     parameter  type frame_t  = logic,
@@ -35,7 +36,8 @@ module dzh_host_slow_chk
     input frame_t                   frames       [FRAMES],
     input logic   [   FRAME_AW-1:0] frame_head,
     input logic   [   FRAME_AW-1:0] frame_tail,
-    input logic   [     FRAME_AW:0] frame_count
+    input logic   [     FRAME_AW:0] frame_count,
+    input dzh_settle_t              in_settle
 );
 
   localparam int ROW_BYTES = 2 ** FILL_W;
@@ -196,6 +198,69 @@ module dzh_host_slow_chk
   else begin
     failures++;
     $error("slow-path aligned beat with more bytes than lanes");
+  end
+
+  // Settle events. A queued frame whose waiting verdict a settle covers is final in the next
+  // cycle, and a frame with a final verdict keeps it.
+  logic [FRAMES-1:0] queued;
+  logic [FRAMES-1:0] covered;
+  logic [FRAMES-1:0] final_verdict;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      queued[f] = FRAME_AW'(f) - frame_head < frame_count;
+      covered[f] = frames[f].known && frames[f].waiting &&
+          settle_covers(in_settle, PORT_W'(PORT), frames[f].frame_id);
+      final_verdict[f] = frames[f].known && !frames[f].waiting;
+    end
+  end
+
+  logic [FRAMES-1:0] was_final;
+  logic [FRAMES-1:0] held_good;
+  dzh_verdict_e      held_reason[FRAMES];
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FRAMES; f++) begin
+      was_final[f] <= !rst && queued[f] && final_verdict[f] &&
+          !(frame_end && frame_keep && frame_tail == FRAME_AW'(f));
+      held_good[f] <= frames[f].good;
+      held_reason[f] <= frames[f].reason;
+    end
+  end
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_settle
+    a_settle_applied :
+    assert property (queued[f] && covered[f] && !(frame_end && frame_keep && frame_tail == f) |=>
+        !frames[f].waiting)
+    else begin
+      failures++;
+      $error("slow-path frame still waiting after a settle that covers it");
+    end
+
+    a_settle_final :
+    assert property (was_final[f] |->
+        frames[f].known && !frames[f].waiting && frames[f].good == held_good[f] &&
+        frames[f].reason == held_reason[f])
+    else begin
+      failures++;
+      $error("slow-path final verdict changed");
+    end
+
+    a_settle_only_covered :
+    assert property (queued[f] && frames[f].known && frames[f].waiting && !covered[f] &&
+        !(frame_end && frame_keep && frame_tail == f) |=> frames[f].waiting)
+    else begin
+      failures++;
+      $error("slow-path waiting frame settled without a settle that covers it");
+    end
+
+    a_waiting_good :
+    assert property (queued[f] && frames[f].known && frames[f].waiting |->
+        frames[f].good && frames[f].reason == VERDICT_GOOD)
+    else begin
+      failures++;
+      $error("slow-path waiting verdict that is not good");
+    end
   end
 
   // a second row in one cycle needs a half-full row, which the row before cannot leave

@@ -1,6 +1,7 @@
 module dzh_host_slow_port
   import dzh_pkg::*;
 #(
+    parameter  int PORT   = 0,
     parameter  int ROWS   = 64,
     parameter  int FRAMES = 4,
     localparam int ROW_AW = $clog2(ROWS),
@@ -11,6 +12,7 @@ module dzh_host_slow_port
     input  logic                             rst,
     input  dzh_frame_beat_t                  beat,
     input  dzh_verdict_t                     verdict,
+    input  dzh_settle_t                      settle,
     input  logic                             rx_mark,
     input  logic            [      TS_W-1:0] rx_ts,
     output logic                             head_ready,
@@ -45,6 +47,7 @@ module dzh_host_slow_port
     logic [LEN_W-1:0]      length;
     logic [FRAME_ID_W-1:0] frame_id;
     logic                  known;
+    logic                  waiting;
     logic                  good;
     dzh_verdict_e          reason;
     logic [TS_W-1:0]       stamp;
@@ -57,6 +60,7 @@ module dzh_host_slow_port
 
   typedef struct packed {
     logic [FRAME_ID_W-1:0] frame_id;
+    logic                  waiting;
     logic                  good;
     dzh_verdict_e          reason;
   } verdict_t;
@@ -71,6 +75,8 @@ module dzh_host_slow_port
   logic         [   FRAME_ID_W-1:0] in_frame_id;
   logic                             in_verdict;
   logic                             in_good;
+  logic                             in_waiting;
+  dzh_settle_t                      in_settle;
   dzh_verdict_e                     in_reason;
   logic         [   FRAME_ID_W-1:0] in_verdict_id;
   logic         [         TS_W-1:0] in_stamp;
@@ -152,11 +158,13 @@ module dzh_host_slow_port
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      in_valid   <= 1'b0;
-      in_verdict <= 1'b0;
+      in_valid        <= 1'b0;
+      in_verdict      <= 1'b0;
+      in_settle       <= '0;
     end else begin
-      in_valid   <= beat.valid;
-      in_verdict <= verdict.valid;
+      in_valid        <= beat.valid;
+      in_verdict      <= verdict.valid;
+      in_settle       <= settle;
     end
   end
 
@@ -168,6 +176,7 @@ module dzh_host_slow_port
     in_data       <= (LANES * 8)'(beat.data);
     in_frame_id   <= beat.frame_id;
     in_good       <= verdict.good;
+    in_waiting    <= verdict.waiting && verdict.good;
     in_reason     <= verdict.reason;
     in_verdict_id <= verdict.frame_id;
     in_stamp      <= stamps[beat.frame_id[STAMP_AW-1:0]];
@@ -330,12 +339,54 @@ module dzh_host_slow_port
     end
   end
 
+  // A waiting verdict is settled wherever it sits, in the early list, in the frame being closed
+  // or in the frame queue. The settle is registered with the verdicts, so it keeps its place
+  // behind the verdicts it covers.
+  typedef struct packed {
+    logic         waiting;
+    logic         good;
+    dzh_verdict_e reason;
+  } outcome_t;
+
+  function automatic outcome_t settled(logic [FRAME_ID_W-1:0] id, outcome_t outcome);
+    outcome_t result;
+    result = outcome;
+    if (outcome.waiting && settle_covers(in_settle, PORT_W'(PORT), id)) begin
+      result.waiting = 1'b0;
+      if (in_settle.cancel) begin
+        result.good   = 1'b0;
+        result.reason = VERDICT_CANCEL;
+      end
+    end
+    return result;
+  endfunction
+
+  verdict_t early_seen[EARLY];
+  outcome_t frame_seen[FRAMES];
+
+  always_comb begin
+    for (int e = 0; e < EARLY; e++) begin
+      early_seen[e].frame_id = early[e].frame_id;
+      {early_seen[e].waiting, early_seen[e].good, early_seen[e].reason} = settled(
+          early[e].frame_id, '{waiting: early[e].waiting, good: early[e].good, reason: early[e].reason}
+      );
+    end
+    for (int f = 0; f < FRAMES; f++) begin
+      frame_seen[f] = settled(
+          frames[f].frame_id,
+          '{waiting: frames[f].waiting, good: frames[f].good, reason: frames[f].reason}
+      );
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_verdict) begin
-      early[0] <= '{frame_id: in_verdict_id, good: in_good, reason: in_reason};
+      early[0] <= '{frame_id: in_verdict_id, waiting: in_waiting, good: in_good, reason: in_reason};
       for (int e = 1; e < EARLY; e++) begin
-        early[e] <= early[e-1];
+        early[e] <= early_seen[e-1];
       end
+    end else begin
+      early <= early_seen;
     end
   end
 
@@ -345,21 +396,24 @@ module dzh_host_slow_port
         length: base_length + LEN_W'(align_count),
         frame_id: align_first ? align_frame_id : frame_id,
         known: 1'b0,
+        waiting: 1'b0,
         good: 1'b0,
         reason: VERDICT_GOOD,
         stamp: align_first ? align_stamp : frame_stamp
     };
     for (int e = EARLY - 1; e >= 0; e--) begin
       if (early_valid[e] && early[e].frame_id == new_frame.frame_id) begin
-        new_frame.known  = 1'b1;
-        new_frame.good   = early[e].good;
-        new_frame.reason = early[e].reason;
+        new_frame.known   = 1'b1;
+        new_frame.waiting = early_seen[e].waiting;
+        new_frame.good    = early_seen[e].good;
+        new_frame.reason  = early_seen[e].reason;
       end
     end
     if (in_verdict && in_verdict_id == new_frame.frame_id) begin
-      new_frame.known  = 1'b1;
-      new_frame.good   = in_good;
-      new_frame.reason = in_reason;
+      new_frame.known   = 1'b1;
+      new_frame.waiting = in_waiting;
+      new_frame.good    = in_good;
+      new_frame.reason  = in_reason;
     end
   end
 
@@ -379,9 +433,14 @@ module dzh_host_slow_port
   always_ff @(posedge clk) begin
     for (int f = 0; f < FRAMES; f++) begin
       if (in_verdict && !frames[f].known && frames[f].frame_id == in_verdict_id) begin
-        frames[f].known  <= 1'b1;
-        frames[f].good   <= in_good;
-        frames[f].reason <= in_reason;
+        frames[f].known   <= 1'b1;
+        frames[f].waiting <= in_waiting;
+        frames[f].good    <= in_good;
+        frames[f].reason  <= in_reason;
+      end else if (frames[f].known) begin
+        frames[f].waiting <= frame_seen[f].waiting;
+        frames[f].good    <= frame_seen[f].good;
+        frames[f].reason  <= frame_seen[f].reason;
       end
     end
     if (frame_end && frame_keep) begin
@@ -389,7 +448,7 @@ module dzh_host_slow_port
     end
   end
 
-  assign head_ready = frame_count != '0 && frames[frame_head].known;
+  assign head_ready = frame_count != '0 && frames[frame_head].known && !frames[frame_head].waiting;
   assign head_row = frames[frame_head].row;
   assign head_length = frames[frame_head].length;
   assign head_frame_id = frames[frame_head].frame_id;

@@ -52,6 +52,7 @@ bind dzh_host dzh_host_chk u_chk (
 );
 
 bind dzh_host_slow_port dzh_host_slow_chk #(
+    .PORT   (PORT),
     .ROWS   (ROWS),
     .FRAMES (FRAMES),
     .frame_t(frame_t)
@@ -83,5 +84,6 @@ bind dzh_host_slow_port dzh_host_slow_chk #(
     .frames       (frames),
     .frame_head   (frame_head),
     .frame_tail   (frame_tail),
-    .frame_count  (frame_count)
+    .frame_count  (frame_count),
+    .in_settle    (in_settle)
 );

@@ -293,6 +293,7 @@ module dzh_host_tb;
   dzh_feed_event_t event_in  [NUM_VENUES+1];
   dzh_frame_beat_t slow_in   [   NUM_PORTS];
   dzh_verdict_t    verdict_in[   NUM_PORTS];
+  dzh_settle_t     settle_in [   NUM_PORTS];
   logic            mark_in   [   NUM_PORTS];
   logic [TS_W-1:0] stamp_in  [   NUM_PORTS];
 
@@ -303,6 +304,7 @@ module dzh_host_tb;
     foreach (event_in[i]) event_in[i] = '0;
     foreach (slow_in[i]) slow_in[i] = '0;
     foreach (verdict_in[i]) verdict_in[i] = '0;
+    foreach (settle_in[i]) settle_in[i] = '0;
   end
 
   for (genvar i = 0; i < RISK_LANES; i++) begin : g_reject_in
@@ -314,7 +316,7 @@ module dzh_host_tb;
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_slow_in
     assign u_hostq.slow[i] = slow_in[i];
     assign u_hostq.verdict[i] = verdict_in[i];
-    assign u_hostq.settle[i] = '0;
+    assign u_hostq.settle[i] = settle_in[i];
     assign u_ts.rx_mark[i] = mark_in[i];
     assign u_ts.rx_ts[i] = stamp_in[i];
     assign u_ts.tx_ts[i] = '0;
@@ -696,6 +698,7 @@ module dzh_host_tb;
       "reject": test_reject();
       "event": test_event();
       "slow": test_slow();
+      "slow_settle": test_slow_settle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);

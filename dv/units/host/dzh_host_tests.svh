@@ -865,6 +865,18 @@ logic [FRAME_ID_W-1:0] slow_next_id[NUM_PORTS];
 dzh_frame_beat_t slow_beats[NUM_PORTS][$];
 dzh_verdict_t    slow_verdicts[NUM_PORTS][$];
 
+// Settle events of waiting verdicts. Good frames wait with settle_pct, and runs of up to
+// settle_group of them are settled by one event at most settle_delay cycles after the last
+// verdict of the run. The ranges of a port follow each other, so the frames with a final verdict
+// between two runs lie inside a range and must keep their verdict.
+dzh_settle_t     slow_settles[NUM_PORTS][$];
+int unsigned     slow_settle_pct = 0;
+int unsigned     slow_settle_delay = 0;
+int unsigned     slow_settle_group = 1;
+bit              slow_settle_seen[NUM_PORTS];
+logic [FRAME_ID_W-1:0] slow_settle_last[NUM_PORTS];
+int unsigned     slow_settle_count[2];
+
 // RX stamp marks as the time unit gives them, one per frame start and counted from reset, so a
 // frame's stamp sits in the slot of its frame id; a mark comes at least one cycle before the
 // frame's first beat
@@ -888,6 +900,13 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
   int unsigned     previous_at;
   logic [TS_W-1:0] frame_stamps[$];
   int unsigned     next_frame;
+  dzh_settle_t     settles     [$];
+  int unsigned     waiting_sent[$];
+  int unsigned     waiting_at  [$];
+  int unsigned     group_size;
+  int unsigned     settle_at;
+  int unsigned     previous_settle;
+  bit              settle_placed;
 
   for (int unsigned f = 0; f < frames; f++) begin
     frame.bytes.delete();
@@ -959,6 +978,7 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
     verdict.port = PORT_W'(port);
     verdict.frame_id = frame.frame_id;
     verdict.length = OFS_W'(length);
+    verdict.waiting = frame.good && $urandom_range(99) < slow_settle_pct;
     at = (last_index == 0) ? $urandom_range(2) : last_index - 1 + $urandom_range(3);
     if (f != 0 && at <= previous_at) at = previous_at + 1;
     previous_at = at;
@@ -967,7 +987,52 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
       verdicts.push_back('0);
     end
     verdicts[at] = verdict;
+    if (verdict.waiting) begin
+      waiting_sent.push_back(slow_sent[port].size());
+      waiting_at.push_back(at);
+    end
     slow_sent[port].push_back(frame);
+  end
+
+  // settle runs of waiting frames, each event after the last verdict it covers and after the
+  // event before it, with the frames of a cancelled run turned bad
+  foreach (beats[i]) settles.push_back('0);
+  group_size = 0;
+  settle_placed = 1'b0;
+  previous_settle = 0;
+  foreach (waiting_sent[w]) begin
+    group_size++;
+    if (w == waiting_sent.size() - 1 || group_size >= slow_settle_group || $urandom_range(1) == 0)
+    begin
+      dzh_settle_t settle;
+      settle = '0;
+      settle.valid = 1'b1;
+      settle.cancel = $urandom_range(99) < 40;
+      settle.port = PORT_W'(port);
+      settle.last_id = slow_sent[port][waiting_sent[w]].frame_id;
+      settle.first_id = slow_settle_seen[port] ? slow_settle_last[port] + 1'b1 :
+          slow_sent[port][waiting_sent[w-group_size+1]].frame_id;
+      slow_settle_seen[port] = 1'b1;
+      slow_settle_last[port] = settle.last_id;
+      for (int unsigned m = w - group_size + 1; m <= w; m++) begin
+        if (settle.cancel) begin
+          slow_sent[port][waiting_sent[m]].good = 1'b0;
+          slow_sent[port][waiting_sent[m]].reason = VERDICT_CANCEL;
+        end
+      end
+      settle_at = waiting_at[w] + 1 + $urandom_range(slow_settle_delay);
+      if (settle_placed && settle_at <= previous_settle) settle_at = previous_settle + 1;
+      while (settles.size() <= settle_at) begin
+        beats.push_back('0);
+        verdicts.push_back('0);
+        settles.push_back('0);
+      end
+      settles[settle_at] = settle;
+      previous_settle = settle_at;
+      settle_placed = 1'b1;
+      slow_settle_count[settle.cancel]++;
+      group_size = 0;
+    end
   end
 
   // marks in the cycle before each first beat, or in cycles of their own when that one is taken
@@ -979,6 +1044,7 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
       while (slow_mark_count[port] % SLOW_STAMP_SLOTS != slot) begin
         slow_beats[port].push_back('0);
         slow_verdicts[port].push_back('0);
+        slow_settles[port].push_back('0);
         slow_marks[port].push_back(1'b1);
         slow_stamps[port].push_back(TS_W'({$urandom, $urandom}));
         slow_mark_count[port]++;
@@ -986,6 +1052,7 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
       if (slow_marks[port].size() == 0 || slow_marks[port][$]) begin
         slow_beats[port].push_back('0);
         slow_verdicts[port].push_back('0);
+        slow_settles[port].push_back('0);
         slow_marks[port].push_back(1'b0);
         slow_stamps[port].push_back('0);
       end
@@ -995,6 +1062,7 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
     end
     slow_beats[port].push_back(beats[i]);
     slow_verdicts[port].push_back(verdicts[i]);
+    slow_settles[port].push_back(settles[i]);
     slow_marks[port].push_back(1'b0);
     slow_stamps[port].push_back(TS_W'({$urandom, $urandom}));
   end
@@ -1009,10 +1077,12 @@ task automatic slow_drive();
     for (int p = 0; p < NUM_PORTS; p++) begin
       slow_in[p] = '0;
       verdict_in[p] = '0;
+      settle_in[p] = '0;
       mark_in[p] = 1'b0;
       if (slow_beats[p].size() != 0) begin
         slow_in[p] = slow_beats[p].pop_front();
         verdict_in[p] = slow_verdicts[p].pop_front();
+        settle_in[p] = slow_settles[p].pop_front();
         mark_in[p] = slow_marks[p].pop_front();
         stamp_in[p] = slow_stamps[p].pop_front();
         busy = 1'b1;
@@ -1149,6 +1219,54 @@ task automatic test_slow();
   $display("slow frames sent %0d, dropped %0d", model_slow_frames, model_slow_dropped);
 endtask
 
+// Waiting verdicts and their settle events. A run settled good is sent with its good verdict and
+// a cancelled one as bad with VERDICT_CANCEL, and the frames between runs keep their own.
+task automatic test_slow_settle();
+  release_reset();
+  foreach (slow_next_id[p]) slow_next_id[p] = FRAME_ID_W'($urandom);
+  foreach (slow_settle_seen[p]) slow_settle_seen[p] = 1'b0;
+  slow_settle_count = '{0, 0};
+
+  // each waiting frame settled within a few cycles, so every frame finds room
+  u_slow_snk.ready_pct = 100;
+  slow_settle_pct = 70;
+  slow_settle_delay = 6;
+  slow_settle_group = 1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    slow_build(p, 20, 60, 0, 10);
+    slow_drive();
+  end
+  slow_check(1'b1);
+  for (int p = 0; p < NUM_PORTS; p++) slow_build(p, 30, 600, 0, 10);
+  slow_drive();
+  slow_check(1'b1);
+
+  // settles right after the verdict, some of them before the frame's last beat is packed
+  slow_settle_pct = 100;
+  slow_settle_delay = 0;
+  for (int p = 0; p < NUM_PORTS; p++) slow_build(p, 30, 600, 0, 10);
+  slow_drive();
+  slow_check(1'b1);
+
+  // long runs and late settles hold frames back and fill the queues
+  for (int phase = 0; phase < 8; phase++) begin
+    u_slow_snk.ready_pct = $urandom_range(100, 10);
+    slow_settle_pct = $urandom_range(100, 30);
+    slow_settle_delay = $urandom_range(200);
+    slow_settle_group = $urandom_range(8, 1);
+    for (int p = 0; p < NUM_PORTS; p++) slow_build(p, 25, $urandom_range(40), 30, 10);
+    slow_drive();
+    slow_check(1'b0);
+  end
+  reg_check(HOST_SLOW_FRAMES, model_read(HOST_SLOW_FRAMES));
+  reg_check(HOST_SLOW_DROPPED, model_read(HOST_SLOW_DROPPED));
+  if (slow_settle_count[0] == 0 || slow_settle_count[1] == 0) begin
+    fail("no good or no cancelled settle event was driven");
+  end
+  $display("slow frames sent %0d, dropped %0d, settle events %0d good and %0d cancelled",
+           model_slow_frames, model_slow_dropped, slow_settle_count[0], slow_settle_count[1]);
+endtask
+
 // an access in the first cycle after reset, and a reset in mid-traffic
 task automatic reset_bfms();
   u_axil.awvalid = 1'b0;
@@ -1242,9 +1360,12 @@ task automatic test_reset();
     foreach (slow_in[p]) begin
       slow_in[p] = '0;
       verdict_in[p] = '0;
+      settle_in[p] = '0;
       mark_in[p] = 1'b0;
       slow_beats[p].delete();
       slow_verdicts[p].delete();
+      slow_settles[p].delete();
+      slow_settle_seen[p] = 1'b0;
       slow_marks[p].delete();
       slow_stamps[p].delete();
       slow_sent[p].delete();

@@ -17,7 +17,8 @@ module dzh_feed_arb_proof
     input logic                            commit_pending,
     input dzh_msg_type_t                   type_entry,
     input dzh_field_desc_t [NUM_SLOTS-1:0] desc,
-    input dzh_verdict_t                    verdict       [2]
+    input dzh_verdict_t                    verdict       [2],
+    input dzh_settle_t                     settle        [2]
 );
 
   // reset in the first cycle
@@ -110,6 +111,7 @@ module dzh_feed_arb_proof
       .walk_active   (walk_active),
       .pop           (pop),
       .verdict       (verdict),
+      .settle        (settle),
       .entry         (entry),
       .entry_valid   (entry_valid)
   );
@@ -138,6 +140,7 @@ module dzh_feed_arb_proof
       .type_entry        (type_entry),
       .desc              (desc),
       .verdict           (verdict),
+      .settle            (settle),
       .expected_load     (1'b0),
       .expected_value    ('0),
       .expected          (expected),

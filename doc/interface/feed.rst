@@ -220,6 +220,28 @@ that has been shown is never shown again.
 When an accepted packet fails its FCS, a tainted event covers the messages of the packet that
 were shown. It is sent when both the end of the packet and its verdict are known.
 
+Waiting verdicts
+^^^^^^^^^^^^^^^^
+
+On a port in RS-FEC mode a good verdict can arrive with ``waiting`` set, and a settle event of
+the port later makes it final (Dezhou-T2T interface specification, RS-FEC links, Cancel and
+settle). dzh_feed takes a waiting good verdict as no verdict yet wherever a packet's verdict is
+held: the packet records of the line, the decoder's queue and the packets that the decoder has
+finished. A settle event on ``line_a.settle`` or ``line_b.settle`` applies, in the cycle it is
+seen, to every packet of that port in its range whose verdict is waiting. Packets in the range
+that have a final verdict or no verdict are left as they are.
+
+A settle with ``cancel`` clear acts as a good verdict arriving in that cycle, and one with
+``cancel`` set acts exactly as a bad verdict. A cancelled packet that waits above E is therefore
+dropped unseen and counted in ``DROPPED``, and one that was accepted before its settle has its
+shown messages reported by a tainted event and counted in ``TAINTED``. A packet accepted while
+its verdict waits is stamped ``VSTATE_PENDING``.
+
+Each line keeps up to 16 packets whose waiting verdict has moved to the record RAM and is not yet
+settled, and the decoder keeps up to 16 finished packets of each line whose verdict is not final.
+Between two settle events a 25 Gb/s port ends at most ten frames of 64 bytes or more, so both
+limits hold with room. A packet that finds no free place in the record RAM is taken as cancelled.
+
 The host writes E through ``EXPECTED_LO`` and then ``EXPECTED_HI``. The write of
 ``EXPECTED_HI`` loads both halves in the next cycle. It must be made while ``ENABLE`` is clear
 or while no packet is being decoded, because a packet in progress goes on updating E.
@@ -275,9 +297,9 @@ a verdict arriving in the same cycle included:
 
    * - Record at acceptance
      - ``vstate`` of every message
-   * - Verdict received and good
+   * - Verdict received and good, or waiting verdict settled good
      - ``VSTATE_GOOD``
-   * - No verdict yet, or verdict bad
+   * - No verdict yet, waiting verdict, or verdict bad
      - ``VSTATE_PENDING``
 
 A packet that waited above E is released only with a good verdict, so it is always
@@ -334,12 +356,14 @@ which saturates at 2^32 - 1.
    * - FEV_GAP
      - E to S - 1, when a packet above E is accepted.
    * - FEV_TAINTED
-     - The shown messages of an accepted packet whose verdict was bad.
+     - The shown messages of an accepted packet whose verdict was bad or cancelled.
    * - FEV_MALFORMED
      - From the malformed or missing message (or E) to the last counted message.
 
 Events leave in the order they were raised, at most one per cycle, through a queue of 8. An
-event that finds the queue full is lost and counted in ``EVENTS_LOST``.
+event that finds the queue full is lost and counted in ``EVENTS_LOST``. The tainted events of
+finished packets leave at most one per line in a cycle, so a settle that cancels several of them
+raises their events over several cycles, after events that later packets may have raised.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^

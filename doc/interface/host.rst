@@ -307,6 +307,15 @@ verdicts of later frames may come before a frame's last beat reaches the buffer,
 because every verdict follows its frame's terminate within two cycles. A complete frame whose
 verdict never arrives holds back the later frames of its port.
 
+A good verdict with ``waiting`` set (RS-FEC ports) is not yet known, so the frame waits at the
+head of its port and holds back the later frames. hostq.settle[port] carries the settle events of
+the port. A settle event is registered with the verdicts and applies to every frame of the port
+in its range whose verdict waits, whether the frame is stored or its verdict is among the last
+four. With ``cancel`` clear the verdict becomes good. With ``cancel`` set the frame is sent as a
+bad frame with verdict reason VERDICT_CANCEL (7). Frames in the range with a final verdict keep
+it. While frames wait for a settle, the four-frame queue can fill, and later frames of the port
+are then dropped as above.
+
 A frame is dropped and counted in SLOW_DROPPED when one of its rows finds the port's buffer full
 or when four complete frames of the port are waiting at its last beat. A frame longer than 2,048
 bytes is always dropped. A frame withdrawn with discard is neither sent nor counted. The rows of
@@ -331,7 +340,7 @@ frame of no bytes.
      - port
    * - 0
      - 11:8
-     - verdict reason (dzh_verdict_e)
+     - verdict reason (dzh_verdict_e), VERDICT_CANCEL for a cancelled frame
    * - 0
      - 15
      - verdict good

@@ -40,10 +40,13 @@ module dzh_feed
   logic [1:0] full_line;
   logic [1:0] empty_line;
   dzh_verdict_t verdict_line[2];
+  dzh_settle_t settle_line[2];
   dzh_link_t link_line[2];
 
   assign verdict_line[0] = line_a.verdict;
   assign verdict_line[1] = line_b.verdict;
+  assign settle_line[0] = line_a.settle;
+  assign settle_line[1] = line_b.settle;
   assign link_line[0] = line_a.link;
   assign link_line[1] = line_b.link;
 
@@ -52,6 +55,7 @@ module dzh_feed
       .rst    (rst),
       .payload(line_a.payload),
       .verdict(line_a.verdict),
+      .settle (line_a.settle),
       .rx_ts  (ts.rx_ts[PORT_A]),
       .head   (head_line[0]),
       .take   (take_line[0]),
@@ -66,6 +70,7 @@ module dzh_feed
       .rst    (rst),
       .payload(line_b.payload),
       .verdict(line_b.verdict),
+      .settle (line_b.settle),
       .rx_ts  (ts.rx_ts[PORT_B]),
       .head   (head_line[1]),
       .take   (take_line[1]),
@@ -164,6 +169,7 @@ module dzh_feed
       .walk_active   (walk_active),
       .pop           (pop),
       .verdict       (verdict_line),
+      .settle        (settle_line),
       .entry         (entry),
       .entry_valid   (entry_valid)
   );
@@ -182,6 +188,7 @@ module dzh_feed
       .type_entry        (type_entry),
       .desc              (desc),
       .verdict           (verdict_line),
+      .settle            (settle_line),
       .expected_load     (expected_load),
       .expected_value    (expected_value),
       .expected          (expected),

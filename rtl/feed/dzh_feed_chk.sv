@@ -1,6 +1,9 @@
 module dzh_feed_chk
   import dzh_pkg::*;
-(
+  import dzh_feed_pkg::*;
+#(
+    parameter int VENUE = 0
+) (
     input logic                        clk,
     input logic                        rst,
     input dzh_msg_t                    msg,
@@ -11,7 +14,11 @@ module dzh_feed_chk
     input logic                        flush_collision,
     input logic                        verdict_lost,
     input logic            [      1:0] payload_overlap,
-    input logic            [      1:0] record_starved
+    input logic            [      1:0] record_starved,
+    input dzh_settle_t                 settle          [2],
+    input logic [1:0][SETTLE_SLOTS-1:0] owed_valid,
+    input logic [1:0][SETTLE_SLOTS-1:0] owed_waiting,
+    input logic [FRAME_ID_W-1:0]       owed_frame      [2][SETTLE_SLOTS]
 );
 
   // one start and one key per cycle
@@ -32,6 +39,17 @@ module dzh_feed_chk
   assert property (@(posedge clk) disable iff (rst) payload_overlap == '0);
   for (genvar x = 0; x < 2; x++) begin : g_line
     assert property (@(posedge clk) disable iff (rst) record_starved[x] [* 4] |-> 1'b0);
+  end
+
+  // a settle ends the wait of every owed packet it covers in the cycle it is seen
+  for (genvar x = 0; x < 2; x++) begin : g_owed_line
+    for (genvar k = 0; k < SETTLE_SLOTS; k++) begin : g_owed
+      a_owed_settled :
+      assert property (@(posedge clk) disable iff (rst)
+          owed_valid[x][k] && owed_waiting[x][k] &&
+          settle_covers(settle[x], PORT_W'(2 * VENUE + x), owed_frame[x][k]) |=>
+          !(owed_valid[x][k] && owed_waiting[x][k]));
+    end
   end
 
   // sequence numbers, with range events moved to the cycle their messages are shown

@@ -17,6 +17,7 @@ module dzh_feed_intake
     /* verilator lint_off UNUSEDSIGNAL */  // reason and length are not needed here
     input  dzh_verdict_t                 verdict       [2],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  dzh_settle_t                  settle        [2],
     output dzh_feed_entry_t              entry,
     output logic                         entry_valid
 );
@@ -80,7 +81,7 @@ module dzh_feed_intake
     };
   end
 
-  // verdicts that arrive while a beat waits
+  // verdicts and settle events that arrive while a beat waits
   dzh_feed_entry_t kept[DEPTH];
 
   always_comb begin
@@ -88,11 +89,7 @@ module dzh_feed_intake
       logic line;
       line = queue[i].packet.port[0];
       kept[i] = queue[i];
-      if (verdict[line].valid && verdict[line].port == queue[i].packet.port &&
-          verdict[line].frame_id == queue[i].packet.frame_id) begin
-        kept[i].packet.verdict_valid = 1'b1;
-        kept[i].packet.verdict_good  = verdict[line].good;
-      end
+      kept[i].packet = packet_verdict(queue[i].packet, verdict[line], settle[line]);
     end
   end
 

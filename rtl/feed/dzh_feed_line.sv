@@ -8,6 +8,7 @@ module dzh_feed_line
     /* verilator lint_off UNUSEDSIGNAL */  // reason and length are not needed here
     input  dzh_verdict_t                   verdict,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  dzh_settle_t                    settle,
     input  logic              [  TS_W-1:0] rx_ts,
     output dzh_feed_beat_t                 head,
     input  logic                           take,
@@ -174,6 +175,7 @@ module dzh_feed_line
         rx_ts: rx_ts,
         verdict_valid: 1'b0,
         verdict_good: 1'b0,
+        verdict_waiting: 1'b0,
         overflow: 1'b0
     };
 
@@ -208,13 +210,9 @@ module dzh_feed_line
       head_shape = SHAPE_STORED;
     end
 
-    // verdicts are forwarded so that a packet finished in the cycle its verdict arrives
-    // still sees it
-    if (verdict.valid && verdict.port == head_record.packet.port &&
-        verdict.frame_id == head_record.packet.frame_id) begin
-      head_record.packet.verdict_valid = 1'b1;
-      head_record.packet.verdict_good  = verdict.good;
-    end
+    // verdicts and settle events are forwarded so that a packet finished in the cycle one
+    // arrives still sees it
+    head_record.packet = packet_verdict(head_record.packet, verdict, settle);
 
     from_queue = queue_count != '0 && (queue_row[queue_rd] == rd_row);
     from_write = !from_queue && (rd_row == write_row);
@@ -402,7 +400,7 @@ module dzh_feed_line
   end
 
   // packet records
-  logic in_verdict;
+  dzh_feed_packet_t in_seen;
   logic record_write;
   logic [ROW_W:0] end_rows;
   logic [ROW_W:0] done_rows;
@@ -411,17 +409,13 @@ module dzh_feed_line
 
   always_comb begin
     logic [OFS_W-1:0] end_len;
-    in_verdict = verdict.valid && verdict.port == in_rec.packet.port &&
-        verdict.frame_id == in_rec.packet.frame_id;
+    in_seen = packet_verdict(in_rec.packet, verdict, settle);
 
     // the newest record moves to the RAM when the next packet is admitted
     record_write = accept_new &&
         (done ? record_count > (REC_W + 1)'(1) : record_count != '0);
     record_ram_wdata = in_rec;
-    if (in_verdict) begin
-      record_ram_wdata.packet.verdict_valid = 1'b1;
-      record_ram_wdata.packet.verdict_good  = verdict.good;
-    end
+    record_ram_wdata.packet = in_seen;
     record_fetch_base = (rq_valid == '0 && !record_inflight) ? record_rd : record_fetch;
     record_fetch_now = !record_write && (32'(rq_valid[0]) + 32'(rq_valid[1]) +
                                          32'(record_inflight) < 2) &&
@@ -461,25 +455,109 @@ module dzh_feed_line
   logic [REC_W-1:0] rq_index_case[2][2];
   record_t rq_data_case[2][2];
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_t with_verdict(record_t record, dzh_verdict_t arriving);
-    /* verilator lint_on UNUSEDSIGNAL */
+  function automatic record_t with_verdict(record_t record);
     record_t result;
     result = record;
-    if (arriving.valid && arriving.port == record.packet.port &&
-        arriving.frame_id == record.packet.frame_id) begin
-      result.packet.verdict_valid = 1'b1;
-      result.packet.verdict_good  = arriving.good;
-    end
+    result.packet = packet_verdict(record.packet, verdict, settle);
     return result;
   endfunction
 
+  // Settle events for records in the RAM. A record written with a waiting verdict takes a slot
+  // that keeps its frame id, and the slot takes the settle event that covers it. Settled slots
+  // drain one per cycle into a flag per record, which the record takes when it is read back.
+  logic [SETTLE_SLOTS-1:0] slot_valid;
+  logic [SETTLE_SLOTS-1:0] slot_settled;
+  logic [SETTLE_SLOTS-1:0] slot_cancel;
+  logic [REC_W-1:0] slot_index[SETTLE_SLOTS];
+  logic [PORT_W-1:0] slot_port[SETTLE_SLOTS];
+  logic [FRAME_ID_W-1:0] slot_frame[SETTLE_SLOTS];
+  logic [PKT_RECORDS-1:0] record_cancel;
+  logic [SETTLE_SLOTS-1:0] slot_cover;
+  logic [SETTLE_SLOTS-1:0] slot_hit;
+  logic slot_take;
+  logic slot_full;
+  logic [$clog2(SETTLE_SLOTS)-1:0] slot_free;
+  logic slot_drain;
+  logic [$clog2(SETTLE_SLOTS)-1:0] slot_drained;
+  record_t record_read_settled;
+
+  always_comb begin
+    slot_full = &slot_valid;
+    slot_free = '0;
+    slot_drain = 1'b0;
+    slot_drained = '0;
+    for (int k = SETTLE_SLOTS - 1; k >= 0; k--) begin
+      slot_cover[k] = slot_valid[k] && !slot_settled[k] &&
+          settle_covers(settle, slot_port[k], slot_frame[k]);
+      slot_hit[k] = slot_valid[k] && slot_index[k] == record_inflight_index;
+      if (!slot_valid[k]) begin
+        slot_free = $clog2(SETTLE_SLOTS)'(k);
+      end
+      if (slot_valid[k] && slot_settled[k]) begin
+        slot_drain   = 1'b1;
+        slot_drained = $clog2(SETTLE_SLOTS)'(k);
+      end
+    end
+    slot_take = record_write && record_ram_wdata.packet.verdict_waiting;
+
+    // a waiting record read back is settled unless its slot still waits
+    record_read_settled = record_ram_rdata;
+    if (record_ram_rdata.packet.verdict_waiting) begin
+      record_read_settled.packet.verdict_waiting = 1'b0;
+      record_read_settled.packet.verdict_valid = 1'b1;
+      record_read_settled.packet.verdict_good = !record_cancel[record_inflight_index];
+      for (int k = 0; k < SETTLE_SLOTS; k++) begin
+        if (slot_hit[k]) begin
+          record_read_settled.packet.verdict_waiting = !slot_settled[k];
+          record_read_settled.packet.verdict_valid = slot_settled[k];
+          record_read_settled.packet.verdict_good = !slot_cancel[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_valid <= '0;
+    end else begin
+      if (slot_drain) begin
+        slot_valid[slot_drained] <= 1'b0;
+      end
+      if (slot_take && !slot_full) begin
+        slot_valid[slot_free] <= 1'b1;
+      end
+    end
+  end
+
+  // A record that finds every slot taken cannot be settled later, so it is written as cancelled
+  // and its packet is treated as one with a bad FCS.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SETTLE_SLOTS; k++) begin
+      if (slot_cover[k]) begin
+        slot_settled[k] <= 1'b1;
+        slot_cancel[k]  <= settle.cancel;
+      end
+    end
+    if (slot_take && !slot_full) begin
+      slot_settled[slot_free] <= 1'b0;
+      slot_index[slot_free] <= in_record;
+      slot_port[slot_free] <= record_ram_wdata.packet.port;
+      slot_frame[slot_free] <= record_ram_wdata.packet.frame_id;
+    end
+    if (slot_drain) begin
+      record_cancel[slot_index[slot_drained]] <= slot_cancel[slot_drained];
+    end
+    if (slot_take) begin
+      record_cancel[in_record] <= slot_full;
+    end
+  end
+
   always_comb begin
     // a verdict that comes after the next packet has started still reaches a queued record
-    rq_data_seen[0] = with_verdict(rq_data[0], verdict);
-    rq_data_seen[1] = with_verdict(rq_data[1], verdict);
-    record_read_seen = with_verdict(record_ram_rdata, verdict);
-    record_write_seen = with_verdict(record_ram_wdata, verdict);
+    rq_data_seen[0] = with_verdict(rq_data[0]);
+    rq_data_seen[1] = with_verdict(rq_data[1]);
+    record_read_seen = with_verdict(record_read_settled);
+    record_write_seen = record_ram_wdata;
 
     // Done comes late, so the next queue is built for both of its values and done selects one.
     for (int d = 0; d < 2; d++) begin
@@ -555,9 +633,8 @@ module dzh_feed_line
     if (accept_new) begin
       in_rec.packet <= incoming;
       in_rec.cut <= 1'b0;
-    end else if (in_verdict) begin
-      in_rec.packet.verdict_valid <= 1'b1;
-      in_rec.packet.verdict_good  <= verdict.good;
+    end else begin
+      in_rec.packet <= in_seen;
     end
     if (beat_in_packet) begin
       in_rec.len <= beat_overflow ? in_base : in_new_end[OFS_W-1:0];

@@ -29,6 +29,10 @@ package dzh_feed_pkg;
   localparam int EVQ_DEPTH = 8;
   localparam int BEAT_BYTES = 16;
 
+  // packets of one line whose waiting verdict is not yet settled, in the record RAM and owed by
+  // the decoder each
+  localparam int SETTLE_SLOTS = 16;
+
   typedef logic [COLS-1:0][7:0] row_t;
   typedef logic [COLS*8-1:0] row_bits_t;
 
@@ -54,6 +58,7 @@ package dzh_feed_pkg;
     logic [TS_W-1:0]       rx_ts;
     logic                  verdict_valid;
     logic                  verdict_good;
+    logic                  verdict_waiting;
     logic                  overflow;
   } dzh_feed_packet_t;
 
@@ -111,6 +116,30 @@ package dzh_feed_pkg;
     logic [COLS-1:0][7:0]           view;
     dzh_feed_slot_t [MSG_SLOTS-1:0] slot;
   } dzh_feed_walk_t;
+
+  // A waiting good verdict is no verdict yet and only marks the record for its settle event,
+  // which makes it final. Reason and length are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dzh_feed_packet_t packet_verdict(dzh_feed_packet_t packet,
+                                                      dzh_verdict_t verdict, dzh_settle_t settle);
+    /* verilator lint_on UNUSEDSIGNAL */
+    dzh_feed_packet_t result;
+    result = packet;
+    if (packet.verdict_waiting && settle_covers(settle, packet.port, packet.frame_id)) begin
+      result.verdict_waiting = 1'b0;
+      result.verdict_valid   = 1'b1;
+      result.verdict_good    = !settle.cancel;
+    end
+    if (verdict.valid && verdict.port == packet.port && verdict.frame_id == packet.frame_id) begin
+      if (verdict.good && verdict.waiting) begin
+        result.verdict_waiting = 1'b1;
+      end else begin
+        result.verdict_valid = 1'b1;
+        result.verdict_good  = verdict.good;
+      end
+    end
+    return result;
+  endfunction
 
   function automatic logic [3:0] width_bytes(logic [1:0] code);
     return 4'd1 << code;

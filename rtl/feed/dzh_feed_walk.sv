@@ -17,6 +17,7 @@ module dzh_feed_walk
     /* verilator lint_off UNUSEDSIGNAL */  // reason and length are not needed here
     input  dzh_verdict_t                    verdict           [2],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  dzh_settle_t                     settle            [2],
     input  logic                            expected_load,
     input  logic            [    SEQ_W-1:0] expected_value,
     output logic            [    SEQ_W-1:0] expected,
@@ -67,11 +68,16 @@ module dzh_feed_walk
   logic [SEQ_W-1:0] expected_q;
   logic [MSG_TAG_W-1:0] tag;
 
-  // verdict still owed for the packet decoded last on each line
-  logic [1:0] owed_valid;
-  logic [FRAME_ID_W-1:0] owed_frame[2];
-  logic [SEQ_W-1:0] owed_first[2];
-  logic [IDX_W-1:0] owed_count[2];
+  // Verdicts still owed for decoded packets, in slots per line. A waiting verdict keeps its
+  // slot until the settle event, and a bad verdict or a cancel frees it with a tainted event.
+  localparam int OWED_W = $clog2(SETTLE_SLOTS);
+
+  logic [1:0][SETTLE_SLOTS-1:0] owed_valid;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_waiting;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_bad;
+  logic [FRAME_ID_W-1:0] owed_frame[2][SETTLE_SLOTS];
+  logic [SEQ_W-1:0] owed_first[2][SETTLE_SLOTS];
+  logic [IDX_W-1:0] owed_count[2][SETTLE_SLOTS];
 
   assign expected = expected_q;
 
@@ -84,11 +90,7 @@ module dzh_feed_walk
 
   always_comb begin
     head = entry;
-    if (verdict[owed_line].valid && verdict[owed_line].port == entry.packet.port &&
-        verdict[owed_line].frame_id == entry.packet.frame_id) begin
-      head.packet.verdict_valid = 1'b1;
-      head.packet.verdict_good  = verdict[owed_line].good;
-    end
+    head.packet = packet_verdict(entry.packet, verdict[owed_line], settle[owed_line]);
   end
 
   logic [COLS-1:0][7:0] view;
@@ -314,11 +316,41 @@ module dzh_feed_walk
   // events
   logic [IDX_W-1:0] shown_after;
   logic owe_verdict;
-  logic [1:0] verdict_match;
+  logic owe_new;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_final;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_now_bad;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_now_waiting;
+  logic [1:0] owed_send;
+  logic [OWED_W-1:0] owed_sent[2];
+  logic [1:0] owed_full;
+  logic [OWED_W-1:0] owed_free[2];
 
+  // Only the oldest tainted range of a line leaves in a cycle. Without waiting verdicts a line
+  // owes one packet at most, so its event leaves in the cycle of the verdict.
   always_comb begin
     for (int x = 0; x < 2; x++) begin
-      verdict_match[x] = owed_valid[x] && verdict[x].valid && verdict[x].frame_id == owed_frame[x];
+      owed_send[x] = 1'b0;
+      owed_sent[x] = '0;
+      owed_free[x] = '0;
+      owed_full[x] = &owed_valid[x];
+      for (int k = SETTLE_SLOTS - 1; k >= 0; k--) begin
+        logic verdict_hit;
+        logic settle_hit;
+        verdict_hit = owed_valid[x][k] && !owed_waiting[x][k] && !owed_bad[x][k] &&
+            verdict[x].valid && verdict[x].frame_id == owed_frame[x][k];
+        settle_hit = owed_valid[x][k] && owed_waiting[x][k] &&
+            settle_covers(settle[x], PORT_W'(2 * VENUE + x), owed_frame[x][k]);
+        owed_now_waiting[x][k] = verdict_hit && verdict[x].good && verdict[x].waiting;
+        owed_now_bad[x][k] = (verdict_hit && !verdict[x].good) || (settle_hit && settle[x].cancel);
+        owed_final[x][k] = (verdict_hit && !owed_now_waiting[x][k]) || settle_hit;
+        if (owed_bad[x][k] || owed_now_bad[x][k]) begin
+          owed_send[x] = 1'b1;
+          owed_sent[x] = OWED_W'(k);
+        end
+        if (!owed_valid[x][k]) begin
+          owed_free[x] = OWED_W'(k);
+        end
+      end
     end
   end
 
@@ -326,6 +358,7 @@ module dzh_feed_walk
     shown_after = walk_shown + IDX_W'(starting && show_new);
     owe_verdict = (at_end || (state == PACKET_SKIP && go && head.eop && packet_accepted)) &&
         shown_after != '0;
+    owe_new = owe_verdict && !head.packet.verdict_valid;
 
     gap_event = '0;
     gap_event.valid = header_accept && header_gap;
@@ -350,11 +383,11 @@ module dzh_feed_walk
 
     for (int x = 0; x < 2; x++) begin
       late_tainted_event[x] = '0;
-      late_tainted_event[x].valid = verdict_match[x] && !verdict[x].good;
+      late_tainted_event[x].valid = owed_send[x];
       late_tainted_event[x].kind = FEV_TAINTED;
       late_tainted_event[x].venue = VENUE_W'(VENUE);
-      late_tainted_event[x].first_seq = owed_first[x];
-      late_tainted_event[x].count = 32'(owed_count[x]);
+      late_tainted_event[x].first_seq = owed_first[x][owed_sent[x]];
+      late_tainted_event[x].count = 32'(owed_count[x][owed_sent[x]]);
     end
   end
 
@@ -409,6 +442,8 @@ module dzh_feed_walk
       tag <= '0;
       resume <= 1'b0;
       owed_valid <= '0;
+      owed_waiting <= '0;
+      owed_bad <= '0;
       packet_accepted <= 1'b0;
     end else begin
       case (state)
@@ -465,12 +500,25 @@ module dzh_feed_walk
       end
 
       for (int x = 0; x < 2; x++) begin
-        if (verdict_match[x]) begin
-          owed_valid[x] <= 1'b0;
+        for (int k = 0; k < SETTLE_SLOTS; k++) begin
+          if (owed_now_waiting[x][k]) begin
+            owed_waiting[x][k] <= 1'b1;
+          end
+          if (owed_final[x][k]) begin
+            owed_waiting[x][k] <= 1'b0;
+            owed_bad[x][k] <= owed_now_bad[x][k];
+            owed_valid[x][k] <= owed_now_bad[x][k];
+          end
+        end
+        if (owed_send[x]) begin
+          owed_valid[x][owed_sent[x]] <= 1'b0;
+          owed_bad[x][owed_sent[x]] <= 1'b0;
         end
       end
-      if (owe_verdict && !head.packet.verdict_valid) begin
-        owed_valid[owed_line] <= 1'b1;
+      if (owe_new && !owed_full[owed_line]) begin
+        owed_valid[owed_line][owed_free[owed_line]] <= 1'b1;
+        owed_waiting[owed_line][owed_free[owed_line]] <= head.packet.verdict_waiting;
+        owed_bad[owed_line][owed_free[owed_line]] <= 1'b0;
       end
     end
   end
@@ -502,10 +550,10 @@ module dzh_feed_walk
       end
       open_slot <= walk_next.slot[1];
     end
-    if (owe_verdict && !head.packet.verdict_valid) begin
-      owed_frame[owed_line] <= head.packet.frame_id;
-      owed_first[owed_line] <= walk_first_shown;
-      owed_count[owed_line] <= shown_after;
+    if (owe_new) begin
+      owed_frame[owed_line][owed_free[owed_line]] <= head.packet.frame_id;
+      owed_first[owed_line][owed_free[owed_line]] <= walk_first_shown;
+      owed_count[owed_line][owed_free[owed_line]] <= shown_after;
     end
   end
 

@@ -19,9 +19,11 @@ rtl/feed/dzh_feed_event_queue.sv
 rtl/feed/dzh_feed.sv
 rtl/feed/dzh_feed_chk.sv
 rtl/feed/dzh_feed_intake_chk.sv
+rtl/feed/dzh_feed_line_chk.sv
 dv/lib/dzh_req_monitor.sv
 dv/units/feed/dzh_feed_bind.sv
 dv/units/feed/dzh_feed_walk_bind.sv
+dv/units/feed/dzh_feed_line_bind.sv
 +incdir+dv/units/feed
 dv/units/feed/tb_feed.sv
 dv/units/feed/tb_feed_walk.sv

@@ -15,6 +15,7 @@ module tb_feed;
   bit verbose;
   int seed;
   int verdict_delay = 0;
+  int settle_percent = 0;
 
   // reference model state
   desc_t active_desc[32][8];
@@ -65,6 +66,8 @@ module tb_feed;
     logic [63:0] rx_ts;
     // stamp its messages must carry, or -1 where the case does not fix it
     int vstate = -1;
+    // 1 for a waiting verdict settled good, 2 for one cancelled, 0 for a final verdict
+    int settle_fate = 0;
   endclass
 
   function automatic logic [63:0] model_field(packet p, int first, desc_t d);
@@ -243,6 +246,7 @@ module tb_feed;
   typedef struct {
     dzh_payload_beat_t payload;
     dzh_verdict_t      verdict;
+    dzh_settle_t       settle;
     bit                ts_set;
     logic [63:0]       ts_value;
   } drive_t;
@@ -252,10 +256,78 @@ module tb_feed;
   longint byte_cycle[longint];
   longint good_verdict_cycle[int];
 
+  // frames whose verdict waits, by port and frame id
+  bit waiting_frames[int];
+
   function automatic void note_drive(drive_t e);
     if (e.payload.valid && e.payload.first) good_verdict_cycle.delete(int'(e.payload.frame_id));
-    if (e.verdict.valid && e.verdict.good) good_verdict_cycle[int'(e.verdict.frame_id)] = cycle;
+    if (e.verdict.valid && e.verdict.good && !e.verdict.waiting)
+      good_verdict_cycle[int'(e.verdict.frame_id)] = cycle;
+    if (e.verdict.valid && e.verdict.good && e.verdict.waiting)
+      waiting_frames[(int'(e.verdict.port)<<16)|int'(e.verdict.frame_id)] = 1;
+    if (e.settle.valid) begin
+      int keys[$];
+      foreach (waiting_frames[k]) keys.push_back(k);
+      foreach (keys[i]) begin
+        int id;
+        id = keys[i] & 16'hffff;
+        if ((keys[i] >> 16) == int'(e.settle.port) &&
+            16'(id - int'(e.settle.first_id)) <= 16'(e.settle.last_id - e.settle.first_id)) begin
+          if (!e.settle.cancel) good_verdict_cycle[id] = cycle;
+          waiting_frames.delete(keys[i]);
+        end
+      end
+    end
   endfunction
+
+  // Settle events of the waiting verdicts of each port. Waiting frames of one fate form a run,
+  // which one event settles when the next packet of the port starts, so the event always comes
+  // after the verdicts it covers. The ranges of a port follow each other, and the frames with a
+  // final verdict between runs lie inside them.
+  int settle_run[2][$];
+  bit settle_run_cancel[2];
+  bit settle_started[2];
+  logic [15:0] settle_last[2];
+  int settle_events[2] = '{0, 0};
+  int settle_run_max;
+  int settle_close_percent;
+
+  // waiting records that went through the record RAM of line A
+  int settle_ram_writes = 0;
+  int settle_ram_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_line_a.slot_take) settle_ram_writes++;
+    if (!rst && u_dut.u_line_a.record_inflight &&
+        u_dut.u_line_a.record_ram_rdata.packet.verdict_waiting)
+      settle_ram_reads++;
+  end
+
+  function automatic dzh_settle_t settle_close(int port);
+    dzh_settle_t settle;
+    int line;
+    line = port - PORT_A;
+    settle = '0;
+    settle.valid = 1;
+    settle.cancel = settle_run_cancel[line];
+    settle.port = PORT_W'(port);
+    settle.first_id = settle_started[line] ? settle_last[line] + 1'b1 : 16'(settle_run[line][0]);
+    settle.last_id = 16'(settle_run[line][$]);
+    settle_started[line] = 1;
+    settle_last[line] = settle.last_id;
+    settle_run[line].delete();
+    settle_events[settle.cancel]++;
+    return settle;
+  endfunction
+
+  task automatic settle_flush();
+    drive_t e;
+    e = idle_entry();
+    if (settle_run[0].size() != 0) begin
+      e.settle = settle_close(PORT_A);
+      drive_a.push_back(e);
+    end
+  endtask
 
   function automatic int beat_bytes();
     int r;
@@ -271,6 +343,7 @@ module tb_feed;
     drive_t e;
     e.payload  = '0;
     e.verdict  = '0;
+    e.settle   = '0;
     e.ts_set   = 0;
     e.ts_value = '0;
     return e;
@@ -286,6 +359,12 @@ module tb_feed;
     e = idle_entry();
     e.ts_set = 1;
     e.ts_value = p.rx_ts;
+    if (settle_run[port-PORT_A].size() != 0 &&
+        ((p.settle_fate != 0 && (p.settle_fate == 2) != settle_run_cancel[port-PORT_A]) ||
+         settle_run[port-PORT_A].size() >= settle_run_max ||
+         $urandom_range(0, 99) < settle_close_percent)) begin
+      e.settle = settle_close(port);
+    end
     q.push_back(e);
     repeat (frame_size != "" ? 2 : $urandom_range(4, 8)) q.push_back(idle_entry());
 
@@ -329,11 +408,16 @@ module tb_feed;
     repeat (verdict_delay) q.push_back(idle_entry());
     e = idle_entry();
     e.verdict.valid = 1;
-    e.verdict.good = p.good;
-    e.verdict.reason = p.good ? VERDICT_GOOD : VERDICT_FCS;
+    e.verdict.good = p.good || p.settle_fate != 0;
+    e.verdict.waiting = p.settle_fate != 0;
+    e.verdict.reason = e.verdict.good ? VERDICT_GOOD : VERDICT_FCS;
     e.verdict.port = PORT_W'(port);
     e.verdict.frame_id = FRAME_ID_W'(p.frame_id);
     q.push_back(e);
+    if (p.settle_fate != 0) begin
+      settle_run[port-PORT_A].push_back(p.frame_id);
+      settle_run_cancel[port-PORT_A] = p.settle_fate == 2;
+    end
     repeat (2) q.push_back(idle_entry());
   endtask
 
@@ -342,13 +426,16 @@ module tb_feed;
     if (rst) begin
       line_a.payload <= '0;
       line_a.verdict <= '0;
+      line_a.settle  <= '0;
       line_b.payload <= '0;
       line_b.verdict <= '0;
+      line_b.settle  <= '0;
     end else begin
       e = (drive_a.size() != 0) ? drive_a.pop_front() : idle_entry();
       note_drive(e);
       line_a.payload <= e.payload;
       line_a.verdict <= e.verdict;
+      line_a.settle  <= e.settle;
       if (e.ts_set) ts.rx_ts[PORT_A] <= e.ts_value;
       if (e.payload.valid) begin
         for (int l = 0; l < LANES; l++) begin
@@ -368,6 +455,7 @@ module tb_feed;
       end
       line_b.payload <= e.payload;
       line_b.verdict <= e.verdict;
+      line_b.settle  <= e.settle;
       if (e.ts_set) ts.rx_ts[PORT_B] <= e.ts_value;
     end
   end
@@ -539,7 +627,20 @@ module tb_feed;
     if (!rst && ev.valid) begin
       if (verbose)
         $display("@%0d event kind %0d first %0d count %0d", cycle, ev.kind, ev.first_seq, ev.count);
-      if (exp_events.size() == 0) begin
+      // a cancel settles a packet long after later packets raised their events
+      if (settle_percent != 0) begin
+        int found;
+        found = -1;
+        foreach (exp_events[i]) begin
+          if (found < 0 && int'(ev.kind) == exp_events[i].kind &&
+              ev.first_seq == exp_events[i].first && 64'(ev.count) == exp_events[i].count)
+            found = i;
+        end
+        if (found < 0 || ev.venue != VENUE_W'(VENUE) || ev.session != '0)
+          fail($sformatf(
+               "unexpected event kind %0d first %0d count %0d", ev.kind, ev.first_seq, ev.count));
+        else exp_events.delete(found);
+      end else if (exp_events.size() == 0) begin
         fail($sformatf(
              "unexpected event kind %0d first %0d count %0d", ev.kind, ev.first_seq, ev.count));
       end else begin
@@ -765,12 +866,17 @@ module tb_feed;
       end else if (malformed_percent != 0 && $urandom_range(0, 199) == 0) begin
         p.data.delete();
       end
+      if (p.good && $urandom_range(0, 99) < settle_percent) begin
+        p.settle_fate = ($urandom_range(0, 99) < 35) ? 2 : 1;
+        p.good = p.settle_fate == 1;
+      end
       send_a(p);
       if (seq + count > next) next = seq + count;
 
       // keep the drive queues short so that template changes meet idle lines
       while (drive_a.size() > 200) @(negedge clk);
     end
+    settle_flush();
   endtask
 
   // both lines carry one logical stream, and each packet goes on A, B, both or neither. B is
@@ -1024,6 +1130,14 @@ module tb_feed;
     if (exp_msgs.size() != 0) fail($sformatf("%0d messages never shown", exp_msgs.size()));
     if (exp_events.size() != 0) fail($sformatf("%0d events never raised", exp_events.size()));
     check_counters();
+    if (settle_percent != 0) begin
+      $display("settle events: %0d good, %0d cancelled, %0d frames still waiting",
+               settle_events[0], settle_events[1], waiting_frames.size());
+      $display("waiting records through the record RAM: %0d written, %0d read back",
+               settle_ram_writes, settle_ram_reads);
+      if (settle_events[0] == 0 || settle_events[1] == 0 || waiting_frames.size() != 0)
+        fail("settle events of both kinds must be driven and settle every waiting frame");
+    end
   endtask
 
   // reset while bytes are in the line buffers and messages in the pipeline, then check that
@@ -1570,6 +1684,9 @@ module tb_feed;
     if (!$value$plusargs("malformed=%d", malformed_percent)) malformed_percent = 3;
     if (!$value$plusargs("min_length=%d", min_length)) min_length = 3;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("settle=%d", settle_percent)) settle_percent = 0;
+    if (!$value$plusargs("settle_run=%d", settle_run_max)) settle_run_max = 6;
+    if (!$value$plusargs("settle_close=%d", settle_close_percent)) settle_close_percent = 50;
     if (test_name == "ab") begin
       malformed_percent = 0;
     end
@@ -1580,6 +1697,8 @@ module tb_feed;
       min_length = 16;
     end
     $display("test %s mode %s packets %0d stall %0d", test_name, mode, packets, stall_percent);
+    settle_run_cancel = '{0, 0};
+    settle_started = '{0, 0};
 
     bench_quiet();
     line_a.link = '0;

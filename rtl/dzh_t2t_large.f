@@ -44,6 +44,7 @@ rtl/parse/dzh_parse_fields.sv
 rtl/parse/dzh_parse_filter.sv
 rtl/parse/dzh_parse.sv
 rtl/feed/dzh_feed_pkg.sv
+rtl/feed/dzh_feed_settle.sv
 rtl/feed/dzh_feed_line.sv
 rtl/feed/dzh_feed_tbl.sv
 rtl/feed/dzh_feed_arb.sv

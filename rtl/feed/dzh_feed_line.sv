@@ -465,90 +465,32 @@ module dzh_feed_line
   // Settle events for records in the RAM. A record written with a waiting verdict takes a slot
   // that keeps its frame id, and the slot takes the settle event that covers it. Settled slots
   // drain one per cycle into a flag per record, which the record takes when it is read back.
-  logic [SETTLE_SLOTS-1:0] slot_valid;
-  logic [SETTLE_SLOTS-1:0] slot_settled;
-  logic [SETTLE_SLOTS-1:0] slot_cancel;
-  logic [REC_W-1:0] slot_index[SETTLE_SLOTS];
-  logic [PORT_W-1:0] slot_port[SETTLE_SLOTS];
-  logic [FRAME_ID_W-1:0] slot_frame[SETTLE_SLOTS];
-  logic [PKT_RECORDS-1:0] record_cancel;
-  logic [SETTLE_SLOTS-1:0] slot_cover;
-  logic [SETTLE_SLOTS-1:0] slot_hit;
   logic slot_take;
-  logic slot_full;
-  logic [$clog2(SETTLE_SLOTS)-1:0] slot_free;
-  logic slot_drain;
-  logic [$clog2(SETTLE_SLOTS)-1:0] slot_drained;
+  logic read_waiting;
+  logic read_good;
   record_t record_read_settled;
 
-  always_comb begin
-    slot_full = &slot_valid;
-    slot_free = '0;
-    slot_drain = 1'b0;
-    slot_drained = '0;
-    for (int k = SETTLE_SLOTS - 1; k >= 0; k--) begin
-      slot_cover[k] = slot_valid[k] && !slot_settled[k] &&
-          settle_covers(settle, slot_port[k], slot_frame[k]);
-      slot_hit[k] = slot_valid[k] && slot_index[k] == record_inflight_index;
-      if (!slot_valid[k]) begin
-        slot_free = $clog2(SETTLE_SLOTS)'(k);
-      end
-      if (slot_valid[k] && slot_settled[k]) begin
-        slot_drain   = 1'b1;
-        slot_drained = $clog2(SETTLE_SLOTS)'(k);
-      end
-    end
-    slot_take = record_write && record_ram_wdata.packet.verdict_waiting;
+  assign slot_take = record_write && record_ram_wdata.packet.verdict_waiting;
 
-    // a waiting record read back is settled unless its slot still waits
+  dzh_feed_settle u_settle (
+      .clk         (clk),
+      .rst         (rst),
+      .settle      (settle),
+      .take        (slot_take),
+      .take_index  (in_record),
+      .take_port   (record_ram_wdata.packet.port),
+      .take_frame  (record_ram_wdata.packet.frame_id),
+      .read_index  (record_inflight_index),
+      .read_waiting(read_waiting),
+      .read_good   (read_good)
+  );
+
+  always_comb begin
     record_read_settled = record_ram_rdata;
     if (record_ram_rdata.packet.verdict_waiting) begin
-      record_read_settled.packet.verdict_waiting = 1'b0;
-      record_read_settled.packet.verdict_valid = 1'b1;
-      record_read_settled.packet.verdict_good = !record_cancel[record_inflight_index];
-      for (int k = 0; k < SETTLE_SLOTS; k++) begin
-        if (slot_hit[k]) begin
-          record_read_settled.packet.verdict_waiting = !slot_settled[k];
-          record_read_settled.packet.verdict_valid = slot_settled[k];
-          record_read_settled.packet.verdict_good = !slot_cancel[k];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      slot_valid <= '0;
-    end else begin
-      if (slot_drain) begin
-        slot_valid[slot_drained] <= 1'b0;
-      end
-      if (slot_take && !slot_full) begin
-        slot_valid[slot_free] <= 1'b1;
-      end
-    end
-  end
-
-  // A record that finds every slot taken cannot be settled later, so it is written as cancelled
-  // and its packet is treated as one with a bad FCS.
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < SETTLE_SLOTS; k++) begin
-      if (slot_cover[k]) begin
-        slot_settled[k] <= 1'b1;
-        slot_cancel[k]  <= settle.cancel;
-      end
-    end
-    if (slot_take && !slot_full) begin
-      slot_settled[slot_free] <= 1'b0;
-      slot_index[slot_free] <= in_record;
-      slot_port[slot_free] <= record_ram_wdata.packet.port;
-      slot_frame[slot_free] <= record_ram_wdata.packet.frame_id;
-    end
-    if (slot_drain) begin
-      record_cancel[slot_index[slot_drained]] <= slot_cancel[slot_drained];
-    end
-    if (slot_take) begin
-      record_cancel[in_record] <= slot_full;
+      record_read_settled.packet.verdict_waiting = read_waiting;
+      record_read_settled.packet.verdict_valid = !read_waiting;
+      record_read_settled.packet.verdict_good = read_good;
     end
   end
 

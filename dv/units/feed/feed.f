@@ -9,6 +9,7 @@ rtl/if/dzh_hostq_if.sv
 rtl/if/dzh_ts_if.sv
 rtl/lib/dzh_ram_sp.sv
 rtl/feed/dzh_feed_pkg.sv
+rtl/feed/dzh_feed_settle.sv
 rtl/feed/dzh_feed_line.sv
 rtl/feed/dzh_feed_tbl.sv
 rtl/feed/dzh_feed_arb.sv

@@ -150,6 +150,25 @@ module dzh_host_slow_proof
   assign open_rows     = u_port.write_ptr - u_port.frame_start;
   assign base_distance = frame_base - u_port.free_ptr;
 
+  // A queued frame whose waiting verdict a settle covers is final in the next cycle, and a final
+  // verdict never changes, so a settle only acts on waiting frames.
+  logic         [FRAMES-1:0] settle_due;
+  logic         [FRAMES-1:0] was_final;
+  logic         [FRAMES-1:0] held_good;
+  dzh_verdict_e              held_reason[FRAMES];
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FRAMES; f++) begin
+      settle_due[f] <= !rst && queued[f] && u_port.frames[f].known && u_port.frames[f].waiting &&
+          settle_covers(
+          u_port.in_settle, PORT_W'(0), u_port.frames[f].frame_id
+      );
+      was_final[f] <= !rst && queued[f] && u_port.frames[f].known && !u_port.frames[f].waiting;
+      held_good[f] <= u_port.frames[f].good;
+      held_reason[f] <= u_port.frames[f].reason;
+    end
+  end
+
   always_comb begin
     if (started && !rst) begin
       // capacity of the row write queue, the rows and the frames
@@ -205,6 +224,28 @@ module dzh_host_slow_proof
       // a second row in one cycle needs a half-full row, which the row before cannot leave
       if (u_port.queue_count == 2'd2 && pack_open) begin
         assert (u_port.fill < FILL_W'(ROW_BYTES / 2));
+      end
+
+      // settle events
+      if (u_port.in_waiting) begin
+        assert (u_port.in_good);
+      end
+      for (int e = 0; e < 4; e++) begin
+        if (u_port.early_valid[e] && u_port.early[e].waiting) begin
+          assert (u_port.early[e].good);
+        end
+      end
+      for (int f = 0; f < FRAMES; f++) begin
+        if (queued[f] && u_port.frames[f].known && u_port.frames[f].waiting) begin
+          assert (u_port.frames[f].good);
+        end
+        if (settle_due[f]) begin
+          assert (!u_port.frames[f].waiting);
+        end
+        if (was_final[f]) begin
+          assert (u_port.frames[f].known && !u_port.frames[f].waiting);
+          assert (u_port.frames[f].good == held_good[f] && u_port.frames[f].reason == held_reason[f]);
+        end
       end
     end
   end

@@ -4,21 +4,21 @@ module dzh_feed_chk
 #(
     parameter int VENUE = 0
 ) (
-    input logic                        clk,
-    input logic                        rst,
-    input dzh_msg_t                    msg,
-    input dzh_feed_event_t             gap_event,
-    input dzh_feed_event_t             malformed_event,
-    input logic                        expected_load,
-    input logic            [SEQ_W-1:0] expected_value,
-    input logic                        flush_collision,
-    input logic                        verdict_lost,
-    input logic            [      1:0] payload_overlap,
-    input logic            [      1:0] record_starved,
-    input dzh_settle_t                 settle          [2],
-    input logic [1:0][SETTLE_SLOTS-1:0] owed_valid,
-    input logic [1:0][SETTLE_SLOTS-1:0] owed_waiting,
-    input logic [FRAME_ID_W-1:0]       owed_frame      [2][SETTLE_SLOTS]
+    input logic                                               clk,
+    input logic                                               rst,
+    input dzh_msg_t                                           msg,
+    input dzh_feed_event_t                                    gap_event,
+    input dzh_feed_event_t                                    malformed_event,
+    input logic                                               expected_load,
+    input logic            [     SEQ_W-1:0]                   expected_value,
+    input logic                                               flush_collision,
+    input logic                                               verdict_lost,
+    input logic            [           1:0]                   payload_overlap,
+    input logic            [           1:0]                   record_starved,
+    input dzh_settle_t                                        settle         [2],
+    input logic            [           1:0][SETTLE_SLOTS-1:0] owed_valid,
+    input logic            [           1:0][SETTLE_SLOTS-1:0] owed_waiting,
+    input logic            [FRAME_ID_W-1:0]                   owed_frame     [2][SETTLE_SLOTS]
 );
 
   // one start and one key per cycle
@@ -47,8 +47,9 @@ module dzh_feed_chk
       a_owed_settled :
       assert property (@(posedge clk) disable iff (rst)
           owed_valid[x][k] && owed_waiting[x][k] &&
-          settle_covers(settle[x], PORT_W'(2 * VENUE + x), owed_frame[x][k]) |=>
-          !(owed_valid[x][k] && owed_waiting[x][k]));
+          settle_covers(
+          settle[x], PORT_W'(2 * VENUE + x), owed_frame[x][k]
+      ) |=> !(owed_valid[x][k] && owed_waiting[x][k]));
     end
   end
 

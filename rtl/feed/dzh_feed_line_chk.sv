@@ -2,21 +2,21 @@ module dzh_feed_line_chk
   import dzh_pkg::*;
   import dzh_feed_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst,
+    input logic                                clk,
+    input logic                                rst,
     /* verilator lint_off UNUSEDSIGNAL */
-    input dzh_verdict_t                         verdict,
-    input dzh_feed_beat_t                       head,
+    input dzh_verdict_t                        verdict,
+    input dzh_feed_beat_t                      head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input dzh_settle_t                          settle,
-    input dzh_feed_packet_t                     in_packet,
-    input logic                                 accept_new,
-    input logic                                 slot_take,
-    input logic                                 slot_full,
-    input logic            [SETTLE_SLOTS-1:0]   slot_valid,
-    input logic            [SETTLE_SLOTS-1:0]   slot_settled,
-    input logic            [    PORT_W-1:0]     slot_port    [SETTLE_SLOTS],
-    input logic            [FRAME_ID_W-1:0]     slot_frame   [SETTLE_SLOTS]
+    input dzh_settle_t                         settle,
+    input dzh_feed_packet_t                    in_packet,
+    input logic                                accept_new,
+    input logic                                slot_take,
+    input logic                                slot_full,
+    input logic             [SETTLE_SLOTS-1:0] slot_valid,
+    input logic             [SETTLE_SLOTS-1:0] slot_settled,
+    input logic             [      PORT_W-1:0] slot_port   [SETTLE_SLOTS],
+    input logic             [  FRAME_ID_W-1:0] slot_frame  [SETTLE_SLOTS]
 );
 
   default clocking cb @(posedge clk);
@@ -30,18 +30,20 @@ module dzh_feed_line_chk
 
   // a settle that covers a waiting record ends its wait in the cycle it is seen
   a_head_settled :
-  assert property (head.valid && head.packet.verdict_waiting |->
-      !settle_covers(settle, head.packet.port, head.packet.frame_id));
+  assert property (head.valid && head.packet.verdict_waiting |-> !settle_covers(
+      settle, head.packet.port, head.packet.frame_id
+  ));
 
   a_newest_settled :
-  assert property (in_packet.verdict_waiting && !accept_new &&
-      settle_covers(settle, in_packet.port, in_packet.frame_id) |=> !in_packet.verdict_waiting &&
-      in_packet.verdict_valid);
+  assert property (in_packet.verdict_waiting && !accept_new && settle_covers(
+      settle, in_packet.port, in_packet.frame_id
+  ) |=> !in_packet.verdict_waiting && in_packet.verdict_valid);
 
   for (genvar k = 0; k < SETTLE_SLOTS; k++) begin : g_slot
     a_slot_settled :
-    assert property (slot_valid[k] && !slot_settled[k] &&
-        settle_covers(settle, slot_port[k], slot_frame[k]) |=> slot_settled[k] || !slot_valid[k]);
+    assert property (slot_valid[k] && !slot_settled[k] && settle_covers(
+        settle, slot_port[k], slot_frame[k]
+    ) |=> slot_settled[k] || !slot_valid[k]);
   end
 
   // Only a waiting verdict is settled. The head keeps a final verdict, and takes one only from a
@@ -70,7 +72,8 @@ module dzh_feed_line_chk
 
   a_final_from_settle :
   assert property (same_head && head_before.verdict_waiting && head.packet.verdict_valid |->
-      settle_covers(settle, head.packet.port, head.packet.frame_id) &&
-      head.packet.verdict_good == !settle.cancel);
+      settle_covers(
+      settle, head.packet.port, head.packet.frame_id
+  ) && head.packet.verdict_good == !settle.cancel);
 
 endmodule

@@ -2,16 +2,16 @@ module dzh_feed_settle
   import dzh_pkg::*;
   import dzh_feed_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst,
-    input  dzh_settle_t           settle,
-    input  logic                  take,
-    input  logic [     REC_W-1:0] take_index,
-    input  logic [    PORT_W-1:0] take_port,
-    input  logic [FRAME_ID_W-1:0] take_frame,
-    input  logic [     REC_W-1:0] read_index,
-    output logic                  read_waiting,
-    output logic                  read_good
+    input  logic                         clk,
+    input  logic                         rst,
+    input  dzh_settle_t                  settle,
+    input  logic                         take,
+    input  logic        [     REC_W-1:0] take_index,
+    input  logic        [    PORT_W-1:0] take_port,
+    input  logic        [FRAME_ID_W-1:0] take_frame,
+    input  logic        [     REC_W-1:0] read_index,
+    output logic                         read_waiting,
+    output logic                         read_good
 );
 
   localparam int SLOT_AW = $clog2(SETTLE_SLOTS);

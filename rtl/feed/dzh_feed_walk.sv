@@ -325,8 +325,8 @@ module dzh_feed_walk
   logic [1:0] owed_full;
   logic [OWED_W-1:0] owed_free[2];
 
-  // Only the oldest tainted range of a line leaves in a cycle. Without waiting verdicts a line
-  // owes one packet at most, so its event leaves in the cycle of the verdict.
+  // One tainted range of a line leaves in a cycle, from the lowest slot. Without waiting
+  // verdicts a line owes one packet at most, so its event leaves in the cycle of the verdict.
   always_comb begin
     for (int x = 0; x < 2; x++) begin
       owed_send[x] = 1'b0;
@@ -512,7 +512,7 @@ module dzh_feed_walk
         end
         if (owed_send[x]) begin
           owed_valid[x][owed_sent[x]] <= 1'b0;
-          owed_bad[x][owed_sent[x]] <= 1'b0;
+          owed_bad[x][owed_sent[x]]   <= 1'b0;
         end
       end
       if (owe_new && !owed_full[owed_line]) begin

@@ -9,35 +9,35 @@ module dzh_host_slow_chk
     localparam int  FRAME_AW = $clog2(FRAMES),
     localparam int  FILL_W   = 5
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     beat_valid,
-    input logic                     beat_last,
-    input logic                     in_valid,
-    input logic                     in_first,
-    input logic                     in_last,
-    input logic                     in_frame,
-    input logic                     align_valid,
-    input logic                     align_first,
-    input logic                     align_last,
-    input logic   [$clog2(LANES):0] align_count,
-    input logic   [     FILL_W-1:0] fill,
-    input logic   [           15:0] length,
-    input logic                     frame_dropped,
-    input logic                     frame_end,
-    input logic                     frame_keep,
-    input logic   [       ROW_AW:0] frame_start,
-    input logic   [       ROW_AW:0] write_ptr,
-    input logic   [       ROW_AW:0] free_ptr,
-    input logic   [            1:0] queue_count,
-    input logic   [            1:0] queue_push,
-    input logic                     queue_pop,
-    input logic   [       ROW_AW:0] rows_used,
-    input frame_t                   frames       [FRAMES],
-    input logic   [   FRAME_AW-1:0] frame_head,
-    input logic   [   FRAME_AW-1:0] frame_tail,
-    input logic   [     FRAME_AW:0] frame_count,
-    input dzh_settle_t              in_settle
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          beat_valid,
+    input logic                          beat_last,
+    input logic                          in_valid,
+    input logic                          in_first,
+    input logic                          in_last,
+    input logic                          in_frame,
+    input logic                          align_valid,
+    input logic                          align_first,
+    input logic                          align_last,
+    input logic        [$clog2(LANES):0] align_count,
+    input logic        [     FILL_W-1:0] fill,
+    input logic        [           15:0] length,
+    input logic                          frame_dropped,
+    input logic                          frame_end,
+    input logic                          frame_keep,
+    input logic        [       ROW_AW:0] frame_start,
+    input logic        [       ROW_AW:0] write_ptr,
+    input logic        [       ROW_AW:0] free_ptr,
+    input logic        [            1:0] queue_count,
+    input logic        [            1:0] queue_push,
+    input logic                          queue_pop,
+    input logic        [       ROW_AW:0] rows_used,
+    input frame_t                        frames       [FRAMES],
+    input logic        [   FRAME_AW-1:0] frame_head,
+    input logic        [   FRAME_AW-1:0] frame_tail,
+    input logic        [     FRAME_AW:0] frame_count,
+    input dzh_settle_t                   in_settle
 );
 
   localparam int ROW_BYTES = 2 ** FILL_W;
@@ -215,9 +215,9 @@ module dzh_host_slow_chk
     end
   end
 
-  logic [FRAMES-1:0] was_final;
-  logic [FRAMES-1:0] held_good;
-  dzh_verdict_e      held_reason[FRAMES];
+  logic         [FRAMES-1:0] was_final;
+  logic         [FRAMES-1:0] held_good;
+  dzh_verdict_e              held_reason[FRAMES];
 
   always_ff @(posedge clk) begin
     for (int f = 0; f < FRAMES; f++) begin

@@ -158,13 +158,13 @@ module dzh_host_slow_port
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      in_valid        <= 1'b0;
-      in_verdict      <= 1'b0;
-      in_settle       <= '0;
+      in_valid   <= 1'b0;
+      in_verdict <= 1'b0;
+      in_settle  <= '0;
     end else begin
-      in_valid        <= beat.valid;
-      in_verdict      <= verdict.valid;
-      in_settle       <= settle;
+      in_valid   <= beat.valid;
+      in_verdict <= verdict.valid;
+      in_settle  <= settle;
     end
   end
 
@@ -361,27 +361,33 @@ module dzh_host_slow_port
     return result;
   endfunction
 
-  verdict_t early_seen[EARLY];
+  verdict_t early_seen[ EARLY];
   outcome_t frame_seen[FRAMES];
 
   always_comb begin
     for (int e = 0; e < EARLY; e++) begin
       early_seen[e].frame_id = early[e].frame_id;
       {early_seen[e].waiting, early_seen[e].good, early_seen[e].reason} = settled(
-          early[e].frame_id, '{waiting: early[e].waiting, good: early[e].good, reason: early[e].reason}
+        early[e].frame_id,
+        '{waiting: early[e].waiting, good: early[e].good, reason: early[e].reason}
       );
     end
     for (int f = 0; f < FRAMES; f++) begin
       frame_seen[f] = settled(
-          frames[f].frame_id,
-          '{waiting: frames[f].waiting, good: frames[f].good, reason: frames[f].reason}
+        frames[f].frame_id,
+        '{waiting: frames[f].waiting, good: frames[f].good, reason: frames[f].reason}
       );
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_verdict) begin
-      early[0] <= '{frame_id: in_verdict_id, waiting: in_waiting, good: in_good, reason: in_reason};
+      early[0] <= '{
+          frame_id: in_verdict_id,
+          waiting: in_waiting,
+          good: in_good,
+          reason: in_reason
+      };
       for (int e = 1; e < EARLY; e++) begin
         early[e] <= early_seen[e-1];
       end

@@ -194,4 +194,37 @@ module dzh_feed_arb_proof
     end
   end
 
+  // A settle ends the wait of every decoded packet it covers, and an owed packet without a
+  // waiting verdict is left to its own verdict.
+  logic [1:0][SETTLE_SLOTS-1:0] owed_due;
+  logic [1:0][SETTLE_SLOTS-1:0] owed_open;
+
+  always_ff @(posedge clk) begin
+    for (int x = 0; x < 2; x++) begin
+      for (int k = 0; k < SETTLE_SLOTS; k++) begin
+        owed_due[x][k] <= !rst && u_walk.owed_valid[x][k] && u_walk.owed_waiting[x][k] &&
+            settle_covers(settle[x], PORT_W'(x), u_walk.owed_frame[x][k]);
+        owed_open[x][k] <= !rst && u_walk.owed_valid[x][k] && !u_walk.owed_waiting[x][k] &&
+            !u_walk.owed_bad[x][k] &&
+            !(verdict[x].valid && verdict[x].frame_id == u_walk.owed_frame[x][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      for (int x = 0; x < 2; x++) begin
+        for (int k = 0; k < SETTLE_SLOTS; k++) begin
+          if (owed_due[x][k]) begin
+            assert (!(u_walk.owed_valid[x][k] && u_walk.owed_waiting[x][k]));
+          end
+          if (owed_open[x][k]) begin
+            assert (u_walk.owed_valid[x][k] && !u_walk.owed_waiting[x][k]);
+            assert (!u_walk.owed_bad[x][k]);
+          end
+        end
+      end
+    end
+  end
+
 endmodule

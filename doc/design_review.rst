@@ -432,8 +432,9 @@ below. Rows 29 and 33 were found by the proofs that the reading asked for.
      - major
      - A row pushed while two are queued takes the head slot, which is written to the RAM in that
        cycle.
-     - ``host_slow`` at seeds 17, 35, 43 and 46 and ``host_slow_small`` at seed 19 (each fails on
-       the old RTL)
+     - ``host_slow`` at seeds 17, 35, 43 and 46 and ``host_slow_small`` at seed 19, and at the
+       top level ``host_slow_runt_25g``, with runts of one or two bytes five characters behind
+       slow-path frames on a 25G order port (each fails on the old RTL)
 
 One decision was taken without a failing case: a gap declared because the other line was down is
 final, so messages of that range that the line carries after it recovers are dropped as

@@ -522,6 +522,20 @@ Tests
        release. The test ends at the first acknowledgement or hold that differs from the model.
        ``make test-long`` runs both tests of this row and of the row above again at seeds 2 and
        3, each with every RX clock at +100 and at -100 ppm (``+ppm=``).
+   * - ``host_slow_runt_25g``
+     - large
+     - 300 pairs on order port 0 at 25G, each a frame of the local experimental ethertype
+       followed five characters later by a runt, of one or two bytes in two pairs of three and of
+       three to five bytes in the third. The frame is 67 to 287 bytes long and 3 modulo 4, and
+       every other frame ends 3 bytes past a 32-byte row, so that its last beat can queue two
+       rows. A short runt can lie whole in the RX word after the frame's last word, so that it
+       closes in the beat after the frame's last beat. Every frame on m_axis_slow is compared
+       with the model byte for byte, with its length, verdict, frame id and RX stamp, and after
+       every pair the number of records must equal the model's number of frames for the port.
+       At least one pair in 50 must have its runt whole in the word after the frame's last word
+       behind a frame that ends 3 bytes past a row. The RX BFM predicts the start beat of a runt
+       that lies whole in one word a cycle late, so the test takes one cycle off that
+       prediction. The test fails on the RTL before the fix of design review row 37.
    * - ``large25_restart_cut``
      - large
      - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100

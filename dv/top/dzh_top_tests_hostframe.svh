@@ -516,7 +516,103 @@ task automatic test_hostframe_mixed();
     tb_error("the case needs window and wrong-port refusals, releases, acknowledgements and an order per packet");
 endtask
 
-string hostframe_names[] = '{"host_frames_all_ports", "host_frames_mixed"};
+// Slow-path frames on order port 0 at 25G, each with a runt five characters behind it. Every
+// frame is 3 modulo 4 bytes long, so its terminate falls in lane 3 or 7 and the runt starts
+// exactly five characters later. A runt of one or two bytes can then lie whole in the RX word
+// after the frame's last word and close in the beat after the frame's last beat, and every other
+// frame ends 3 bytes past a 32-byte row, so that its last beat can queue two rows. Runts of three
+// to five bytes start in the frame's last word at some word phases.
+function automatic tb_frame slow_runt_frame(int number, int length);
+  bytes_t d;
+  repeat (length - 4) d.push_back(8'($urandom));
+  put_be(d, 0, 6, 48'h02_00_00_00_00_fe);
+  put_be(d, 6, 6, 48'h02_00_00_00_02_00 + 48'(number[15:0]));
+  put_be(d, 12, 2, 16'h88b5);
+  put_be(d, 14, 4, 32'(number));
+  return make_frame(with_fcs(d));
+endfunction
+
+function automatic tb_frame slow_runt(int length);
+  bytes_t d;
+  repeat (length) d.push_back(8'($urandom));
+  return make_frame(d);
+endfunction
+
+task automatic test_host_slow_runt();
+  int pairs;
+  int port = NUM_FEED_PORTS;
+  int whole = 0;
+  int whole_edges = 0;
+  int shared = 0;
+  int records = 0;
+  start_up();
+  if (!$value$plusargs("frames=%d", pairs)) pairs = 300;
+  set_pair_rates(0, 1);
+  rx_ipg[port] = 5;
+  u_slow.stall_percent = 10;
+
+  for (int n = 0; n < pairs; n++) begin
+    int rows = $urandom_range(8, 2);
+    int tail = (n % 2 == 0) ? 3 : 4 * $urandom_range(7, 0) + 3;
+    tb_frame first = slow_runt_frame(n, 32 * rows + tail);
+    tb_frame second = slow_runt((n % 3 == 2) ? $urandom_range(5, 3) : $urandom_range(2, 1));
+    realtime word = CORE_PERIOD * (1.0 - rx_ppm[port] * 1.0e-6);
+    realtime first_end, second_start, second_end;
+    int guard = 0;
+    send_frame(port, first);
+    send_frame(port, second);
+    wait_frame_done(second);
+    while (second.sof_cycle < 0 && guard < 20) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    first_end = first.byte_time[first.data.size()-1];
+    second_start = second.sof_time;
+    second_end = second.byte_time[second.data.size()-1];
+
+    // The RX BFM takes an entry with a start and an end for the end of one frame and the start
+    // of the next, and so places the start beat of a runt that lies whole in one word a cycle
+    // after the read of that entry. The RX PCS reads such an entry in one beat, so the
+    // runt's RX stamp is predicted from that read.
+    if (second_start == second_end && second_start != first_end) begin
+      second.sof_cycle--;
+      whole++;
+      if (second_start - first_end < 1.5 * word && tail == 3) whole_edges++;
+    end
+    if (second_start == first_end) shared++;
+
+    if (verbose)
+      $display("pair %0d: A %0d bytes, runt %0d bytes, runt start beat %0d, A last byte %0t, runt start %0t, runt last byte %0t",
+               n, first.data.size(), second.data.size(), second.sof_cycle, first_end,
+               second_start, second_end);
+
+    // both records out before the next pair, so the port's four-frame queue never fills
+    records += 2;
+    guard = 0;
+    while (u_slow.records.size() < records && guard < 2000) begin
+      @(posedge core_clk);
+      guard++;
+    end
+    if (u_slow.records.size() != records ||
+        u_slow.records.size() != model.slow_frames[port].size()) begin
+      tb_error($sformatf("pair %0d: %0d slow-path records, the model has %0d frames for port %0d",
+                         n, u_slow.records.size(), model.slow_frames[port].size(), port));
+      break;
+    end
+    repeat ($urandom_range(40, 4)) @(posedge core_clk);
+  end
+  wait_quiet(400);
+  rx_ipg[port] = 12;
+  u_slow.stall_percent = 30;
+
+  $display("SLOWRUNT %0d pairs, %0d runts whole in one word, %0d of them in the word after A's last with A 3 bytes past a row, %0d runts starting in A's last word",
+           pairs, whole, whole_edges, shared);
+  if (whole_edges < pairs / 50)
+    tb_error($sformatf("%0d runts lay whole in the word after A's last with A 3 bytes past a row, the case needs %0d",
+                       whole_edges, pairs / 50));
+endtask
+
+string hostframe_names[] = '{"host_frames_all_ports", "host_frames_mixed", "host_slow_runt_25g"};
 int hostframe_selected = -1;
 bit hostframe_done;
 
@@ -539,6 +635,12 @@ end
 initial begin
   wait (hostframe_selected == 1);
   test_hostframe_mixed();
+  hostframe_done = 1;
+end
+
+initial begin
+  wait (hostframe_selected == 2);
+  test_host_slow_runt();
   hostframe_done = 1;
 end
 

@@ -183,6 +183,18 @@ with their own ``+seed=`` take N there as well. The 24 failing runs were added t
 as ``<test>_seed<N>`` lines, and the README lists them under known issues. The latency, A/B
 arbitration, walker, trig, pcs_rx, mac_rx, parse and pcs_tx tests were not swept.
 
+The stimulus of three of the tests that missed their aims was changed afterwards, and their
+checks were left as they were. In ``book_host_traffic`` and ``book_host_traffic_small`` each
+state write waits for the key of an upcoming long message of a written instrument whose update
+changes the written value, and follows it by 0 to 9 cycles, so that most writes are placed while
+that message is open. ``large_random`` keeps a killed session killed for up to 20 more frame
+slots and steers the first trade of each frame to it until a decision has been rejected with
+REJ_SESSION_KILL, as it does for a closed session. ``host_tbl_timeout`` takes the handshake
+cycles of its own AXI4-Lite BFM into account: when the AR handshake of the status read after a
+command without an owner comes less than four cycles before the end of the ack window, the test
+waits for BUSY to clear, checks TBL_STATUS for the timeout and sends the command again, until a
+read falls inside the window, where BUSY must be set.
+
 The testbench's model of the RX FIFO reader does not follow the bytes dropped by a lock loss
 inside a frame or the random bit errors of ``rx_error_words``, and assumes that a reset of rx_rst
 empties the entries in the write pipeline.

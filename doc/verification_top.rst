@@ -355,7 +355,8 @@ Tests
        event, host frame, sequence number, counter and the risk state read back, and every reject
        reason but REJ_NO_STATE must occur. While a session closed by an exchange reset has not yet
        seen REJ_SESSION_DOWN, the first trade of each frame goes to an instrument whose rule names
-       it, and it stays down for up to 20 more frame slots until that reject comes.
+       it, and it stays down for up to 20 more frame slots until that reject comes. A session
+       whose kill bit is set is treated the same way until REJ_SESSION_KILL has been seen.
    * - ``large_same_instrument``
      - large
      - Two decisions on one instrument where only the first fits MAX_LONG, at 10G in consecutive

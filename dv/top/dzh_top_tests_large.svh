@@ -451,7 +451,10 @@ task automatic test_large_random();
     // While no decision has been rejected with REJ_SESSION_DOWN, a session closed by the
     // exchange stays down for up to 20 further slots, because a short closure can pass without
     // a trade for it.
-    hold_down = undo_action == 7 && model.reject_count[REJ_SESSION_DOWN] == 0 &&
+    // A killed session is held the same way until a decision has been rejected with
+    // REJ_SESSION_KILL.
+    hold_down = (undo_action == 7 && model.reject_count[REJ_SESSION_DOWN] == 0 ||
+                 undo_action == 5 && model.reject_count[REJ_SESSION_KILL] == 0) &&
         slot < undo_slot + 20;
     if (undo_slot >= 0 && slot >= undo_slot && !hold_down) begin
       wait_settled(20);
@@ -551,9 +554,11 @@ task automatic test_large_random();
       int down_instr = -1;
       int candidates[$];
 
-      // a trade for the closed session until it has seen a reject
-      if (undo_slot >= 0 && undo_action == 7 && model.session_down[undo_session] &&
-          model.reject_count[REJ_SESSION_DOWN] == 0) begin
+      // a trade for the closed or killed session until it has seen a reject
+      if (undo_slot >= 0 && (undo_action == 7 && model.session_down[undo_session] &&
+                             model.reject_count[REJ_SESSION_DOWN] == 0 ||
+                             undo_action == 5 && model.risk_sess[undo_session].kill &&
+                             model.reject_count[REJ_SESSION_KILL] == 0)) begin
         candidates = rule_session[venue].find_index(x) with (x == undo_session);
         if (candidates.size() > 0) down_instr = candidates[$urandom_range(candidates.size() - 1)];
       end

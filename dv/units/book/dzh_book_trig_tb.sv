@@ -1475,6 +1475,35 @@ module dzh_book_trig_tb;
     return -1;
   endfunction
 
+  // A state write meets a message in flight only if it is placed while the last message of its
+  // instrument to read its state is still open, so each write waits for the key of an upcoming
+  // long message that changes the state and follows it by a swept delay. The instrument drawn,
+  // or another with writes left, is taken when no such message comes within reach.
+  int state_writes;
+
+  task automatic aim_state_write(input int drawn, output int target);
+    int found;
+    target = drawn;
+    for (int n = 0; n < WRITTEN && written_count[target] >= REWRITES; n++) target = n;
+    found = -1;
+    for (int k = stream_next; k < message_count && found < 0; k++) begin
+      if (message_start[k] < stream_pos + BEAT_BYTES) continue;
+      if (message_start[k] > stream_pos + 4000) break;
+      if (message_length[k] < 100) continue;
+      for (int n = 0; n < WRITTEN; n++) begin
+        if (message_field[k][0][31:0] == written_key[n] && written_count[n] < REWRITES &&
+            apply_message(k, written_value[n][written_count[n]]) !=
+            written_value[n][written_count[n]]) begin
+          found  = k;
+          target = n;
+        end
+      end
+    end
+    if (found < 0) return;
+    while (streaming && message_landed[found][0] < 0) step();
+    steps(state_writes % 10);
+  endtask
+
   // host side during the stream, every kind of access in a random order
   task automatic traffic_host();
     int order[$];
@@ -1508,8 +1537,12 @@ module dzh_book_trig_tb;
           rule_ack[n] = table_last_ack;
         end
         default: begin
-          table_write(TBL_BOOK_STATE, 300 + n, encode_state(written_value[n][written_count[n]]));
-          written_count[n]++;
+          int target;
+          aim_state_write(n, target);
+          table_write(TBL_BOOK_STATE, 300 + target,
+                      encode_state(written_value[target][written_count[target]]));
+          written_count[target]++;
+          state_writes++;
         end
       endcase
       host_accesses++;

@@ -301,6 +301,8 @@ task automatic test_tbl_timeout();
   logic [31:0] status;
   logic [15:0] timeout;
   logic [TBL_ID_W-1:0] table_id;
+  bit late;
+  int late_commands = 0;
 
   release_reset();
   stage_model = '0;
@@ -312,10 +314,31 @@ task automatic test_tbl_timeout();
     reg_check(HOST_TBL_TIMEOUT, 32'(timeout));
 
     // no owner
+    // The random stalls of the AXI4-Lite BFM can hold the command's write response and the
+    // status read past the timeout. The command is then sent again until the read's AR
+    // handshake falls at least four cycles inside the ack window, and every command that timed
+    // out first is checked as a timeout.
     do table_id = TBL_ID_W'($urandom); while (table_id >= 1 && table_id <= TBL_TARGETS);
     stage_write_all();
-    reg_write(HOST_TBL_CMD, tbl_command(table_id, TBL_IDX_W'($urandom), $urandom_range(1)));
-    reg_read(HOST_TBL_STATUS, status);
+    do begin
+      int unsigned command_edge;
+      reg_write(HOST_TBL_CMD, tbl_command(table_id, TBL_IDX_W'($urandom), $urandom_range(1)));
+      command_edge = (u_axil.aw_edge > u_axil.w_edge) ? u_axil.aw_edge : u_axil.w_edge;
+      reg_read(HOST_TBL_STATUS, status);
+      late = u_axil.ar_edge - command_edge + 4 > int'(timeout);
+      if (late) begin
+        $display("status read %0d cycles after the command against a timeout of %0d, sent again",
+                 u_axil.ar_edge - command_edge, timeout);
+        late_commands++;
+        tbl_wait_idle(status);
+        model_tbl_error = 1'b1;
+        model_tbl_timeouts++;
+        if (status !== model_read(HOST_TBL_STATUS)) begin
+          fail($sformatf("TBL_STATUS %h after a timeout, expected %h", status,
+                         model_read(HOST_TBL_STATUS)));
+        end
+      end
+    end while (late);
     if (!status[HOST_TBL_STATUS_BUSY_LSB]) begin
       fail("BUSY clear right after a command");
     end
@@ -344,6 +367,8 @@ task automatic test_tbl_timeout();
     stage_check_all();
     tbl_delay_fixed = -1;
   end
+  $display("%0d commands without an owner sent again after a status read late for BUSY",
+           late_commands);
 
   // counters saturate
   void'(model_write(HOST_TBL_TIMEOUT, 32'd0));

@@ -147,6 +147,12 @@ listed in ``dv/lists/*.known`` and in the README.
      - Frames, padding, FCS, minimum gap and deficit idle count, abort at every position of the
        last FCS block including the waiting block, remote fault, reset in mid-frame
      - ``pcs_tx_unit``, ``pcs_tx_unit_small``
+   * - RS-FEC transmit
+     - Codewords against the model encoder and reedsolo, the marker at SPACING 4 to 64 and 1024
+       and against the groups on either side, every frame length from 60 to 1,514 bytes at the
+       minimum gap, host frame lengths across the marker, the abort of a waiting last FCS block,
+       the release bound, CTRL.FEC set and cleared under traffic (see RS-FEC transmit tests)
+     - ``pcs_tx_fec``, ``pcs_tx_fec_*`` (6 tests)
    * - Host
      - Every host register, CSR read latency, table commands with random ack delays and timeouts,
        order log under backpressure with credits, TX injection, reject, event and slow-path queues,
@@ -312,6 +318,87 @@ block while the line still carries clean codewords (it is listed in ``dv/lists/p
      - 21 codewords corrected with 51 symbols and 11 uncorrectable, as the model decoder found.
    * - ``pcs_rx_fec_ser``
      - The codeword of 16 errors was uncorrectable and weighed 8.
+
+RS-FEC transmit tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The pcs_tx testbench receives an FEC port from the word that starts with the codeword marker.
+Each transcoded block is taken as soon as its 257 bits are in, turned back into 64B/66B blocks
+with the type nibble restored, descrambled and passed to the same Clause 49 receiver and frame
+checks as the 64B/66B path, so every frame must arrive once, in order and with the bytes and FCS
+it was sent with. ``start_commit`` must come with the word that holds the first payload bit of
+the start block and ``end_commit`` with the word that holds bit 0 of the transcoded block with the
+last FCS block, and every frame's ``end_commit`` must meet the release bound of the specification.
+Every whole codeword is encoded again from its message by the model encoder of
+``dv/lib/dzh_fec_model_pkg.sv`` and must match bit for bit, and the marker must be in exactly
+every SPACING-th codeword from the first one. At the end every word dump goes through
+``dv/scripts/check_fec_tx.py``, which checks the parity with reedsolo and the marker places once
+more, and FEC_CODEWORDS and FEC_MARKERS must have risen by the whole codewords and the whole
+marker codewords received.
+
+A marker is placed against the two groups around it: a start block or a terminate block in each of
+the four places of the group before it and of the group after it (16 bins), data blocks on both
+sides and idle blocks on both sides. Each SPACING runs in an FEC period of its own, entered and
+left on an idle port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Test
+     - Setting
+     - What it checks
+   * - ``pcs_tx_fec``
+     - SPACING 2 (taken as 4) and 5
+     - Frames after idle gaps, every length from 1 to 140 bytes and random lengths back to back,
+       and aborts at every waiting cycle of the last FCS block for lengths 60 to 75, with late
+       requests and a frame queued behind each. The latency from the first beat to
+       ``start_commit`` must be 4 to 10 cycles, some frames must meet the release bound exactly,
+       at least 5 aborts must come from a request in the last waiting cycle, and start blocks
+       must be seen in every group of a marker codeword.
+   * - ``pcs_tx_fec_marker_sweep``
+     - SPACING 4 to 8, 9 to 24, 0 to 3 written on port 0 and 25 to 64 on port 1
+     - 30 times SPACING codewords per setting, with frames of 1 to 130 bytes back to back and
+       some of up to 700 bytes or after 1 to 110 idle cycles. Every marker bin must be hit on
+       both ports, at least 200 markers sent on each, start blocks seen in every group of a
+       marker codeword, and a latency above 7 cycles allowed only for a start in transcoded
+       block 1 or 2 of a marker codeword.
+   * - ``pcs_tx_fec_spacing1024``
+     - SPACING 1024
+     - The same traffic until 2,068 codewords have been sent on each port, so three markers
+       (codewords 0, 1,024 and 2,048) and the 2,045 codewords between them without one are
+       checked.
+   * - ``pcs_tx_fec_lengths``
+     - SPACING 16 and 5
+     - Every length from 60 to 1,514 bytes once, with random payload and back to back, in
+       ascending order on port 0 and shuffled on port 1. All 1,455 frames of each port must
+       arrive whole.
+   * - ``pcs_tx_fec_host``
+     - SPACING 4 and 6
+     - 1,200 frames per port with the lengths of host frames (1 to 256 bytes, two in five a
+       multiple of 64 bytes or one past it), back to back. Every frame must arrive whole, and at
+       least 20 markers must fall inside frames on each port.
+
+The figures below are from the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Figures
+   * - ``pcs_tx_fec``
+     - 1,909 frames (150 aborted), 918 codewords and 207 markers, latency 4 to 10 cycles over 315
+       frames, 57 frames at the release bound.
+   * - ``pcs_tx_fec_marker_sweep``
+     - 3,833 codewords, 434 markers, every bin hit on both ports (the rarest 1 time), latency 4
+       to 10 cycles over 1,485 frames, 8 starts above 7 cycles, each behind a marker.
+   * - ``pcs_tx_fec_spacing1024``
+     - 2,069 and 2,070 codewords with 3 markers each, 10,501 frames, latency 4 to 7 cycles.
+   * - ``pcs_tx_fec_lengths``
+     - 1,859 and 1,873 codewords with 117 and 375 markers, 112 and 369 of them inside frames.
+   * - ``pcs_tx_fec_host``
+     - 327 codewords per port with 82 and 55 markers, 70 and 48 of them inside frames.
 
 .. include:: verification_top.rst
 

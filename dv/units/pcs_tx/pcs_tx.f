@@ -16,6 +16,7 @@ rtl/pcs_tx/dzh_pcs_tx_chk.sv
 rtl/pcs_tx/dzh_pcs_tx_gbx_chk.sv
 rtl/pcs_tx/dzh_pcs_tx_fec_chk.sv
 dv/lib/dzh_crc_model_pkg.sv
+dv/lib/dzh_fec_model_pkg.sv
 dv/units/pcs_tx/bind_pcs_tx.sv
 +incdir+dv/lib
 +incdir+dv/units/pcs_tx

@@ -2,6 +2,7 @@ module tb_pcs_tx;
   import dzh_pkg::*;
   import dzh_regs_pkg::*;
   import dzh_crc_model_pkg::*;
+  import dzh_fec_model_pkg::*;
 
   localparam int PORTS = 2;
   localparam int WATCHDOG_CYCLES = 900000;
@@ -144,6 +145,7 @@ module tb_pcs_tx;
   int lost_starts = 0;
 
   `include "tb_pcs_tx_fec.svh"
+  `include "tb_pcs_tx_fec_cases.svh"
 
   function automatic longint now();
     return ($time - 1) / 2;
@@ -302,13 +304,17 @@ module tb_pcs_tx;
       fail("underrun frame bytes differ");
     end
 
-    // gap and deficit idle count
-    if (s.have_prev) begin
+    // Gap and deficit idle count. The gap across a mode change is not checked, because the cut
+    // word or codeword can take an idle block with it. The deficit count then restarts at 0, which
+    // keeps it at or below the design's count, so the minimum check stays sound.
+    if (fec_ports[p].skip_gap) begin
+      s.deficit = 0;
+    end else if (s.have_prev) begin
       k_prev = (s.last_checked.padded + 4) % 8;
       g = (8 - k_prev) + 8 * d.fillers;
       gmin = (16 - k_prev >= 9 + s.deficit) ? 16 - k_prev : 24 - k_prev;
       if (g < 9 + s.deficit) fail($sformatf("gap %0d below minimum with deficit %0d", g, s.deficit));
-      if (f.back_to_back && g != gmin && !fec_ports[p].on)
+      if (f.back_to_back && g != gmin && !fec_mode(p) && !fec_ports[p].tracking)
         fail($sformatf("port %0d gap %0d, expected %0d", p, g, gmin));
       if (f.back_to_back && !f.rate_changed && !s.last_checked.rate_changed &&
           f.take_cycle < s.last_checked.end_seen)
@@ -316,6 +322,7 @@ module tb_pcs_tx;
       s.deficit = s.deficit + 12 - g;
       if (s.deficit < 0) s.deficit = 0;
     end
+    fec_ports[p].skip_gap = 0;
     s.have_prev = 1;
     s.last_checked = f;
   endfunction
@@ -379,8 +386,10 @@ module tb_pcs_tx;
         end
         if (!s.synced) begin
           s.synced = 1;
-          while (s.to_check.size() != 0 && s.to_check[0].start_cycle < block_cycle)
-          void'(s.to_check.pop_front());
+          while (s.to_check.size() != 0 && s.to_check[0].start_cycle < block_cycle) begin
+            void'(s.to_check.pop_front());
+            fec_ports[p].unchecked_frames++;
+          end
         end
         s.fillers++;
         if (fault) s.fault_blocks++;
@@ -391,7 +400,8 @@ module tb_pcs_tx;
       end
       RX_D: begin
         if (kind == TYPE_S) begin
-          if (payload[63:8] != 56'hD5_5555_5555_5555) fail("bad preamble");
+          if (payload[63:8] != 56'hD5_5555_5555_5555)
+            fail($sformatf("port %0d bad preamble %h in the block of cycle %0d", p, payload, block_cycle));
           if (s.mac_in_frame) fail("start inside a frame");
           if (s.synced) open_frame(p, block_cycle);
         end else if (s.mac_in_frame) begin
@@ -444,7 +454,7 @@ module tb_pcs_tx;
       return;
     end
     kind = classify(sync, payload);
-    if (kind == TYPE_S && !fec_ports[p].on) begin
+    if (kind == TYPE_S && !fec_mode(p)) begin
       foreach (s.in_flight[i]) begin
         frame_c f = s.in_flight[i];
         if (f.start_cycle == block_cycle && !f.end_known) begin
@@ -488,14 +498,13 @@ module tb_pcs_tx;
     end
     while (s.locked && s.rx_bits.size() >= 66) begin
       logic [1:0] sync;
+      logic [63:0] line;
       logic [63:0] payload;
+      bit known;
       longint first = s.rx_bits[0];
       sync = {s.rx_bits[1][0], s.rx_bits[0][0]};
-      for (int i = 0; i < 64; i++) begin
-        bit received = s.rx_bits[2+i][0];
-        payload[i] = received ^ s.descrambler[38] ^ s.descrambler[57];
-        s.descrambler = {s.descrambler[56:0], received};
-      end
+      for (int i = 0; i < 64; i++) line[i] = s.rx_bits[2+i][0];
+      payload = fec_descramble_block(p, sync, line, 0, known);
       for (int i = 0; i < 66; i++) void'(s.rx_bits.pop_front());
       rx_block(p, sync, payload, first / 256, int'((first % 256) / 2));
     end
@@ -563,8 +572,11 @@ module tb_pcs_tx;
         f = s.to_start.pop_front();
         f.start_cycle = c;
         s.frames_started++;
-        if (loads == 0 && !fec_ports[p].on) fail("start block not on a gearbox load");
-        if (fec_ports[p].on) begin
+        if (loads == 0 && !fec_ports[p].on && !fec_ports[p].tracking)
+          fail("start block not on a gearbox load");
+        if (fec_ports[p].tracking) begin
+          fec_ports[p].starts_taken++;
+        end else if (fec_ports[p].on) begin
           fec_start_commit(p, f, c);
         end else if (f.idle_before && !f.rate_changed) begin
           int latency = int'(c - f.take_cycle);
@@ -587,7 +599,14 @@ module tb_pcs_tx;
       end else begin
         f = s.in_flight.pop_front();
         f.end_seen = c;
-        if (fec_ports[p].on) begin
+        if (fec_ports[p].tracking) begin
+          if (f.end_known) begin
+            s.formula_checked++;
+            if (c != f.end_cycle)
+              fail($sformatf("port %0d end_commit at %0d, commit point formula gives %0d", p, c,
+                             f.end_cycle));
+          end
+        end else if (fec_ports[p].on) begin
           fec_end_commit(p, f, c);
         end else if (f.end_known) begin
           s.formula_checked++;
@@ -614,7 +633,9 @@ module tb_pcs_tx;
       end
     end
 
-    if (c < fec_ports[p].ignore_until) begin
+    if (fec_ports[p].tracking) begin
+      fec_track_word(p, word, c);
+    end else if (c < fec_ports[p].ignore_until) begin
       rx_reset(p);
     end else if (fec_ports[p].on) begin
       fec_word(p, word, c);
@@ -624,7 +645,7 @@ module tb_pcs_tx;
     end
 
     // abort levels and pulses relative to the predicted load of the last FCS block
-    if (s.in_flight.size() != 0 && s.in_flight[0].end_known && !fec_ports[p].on) begin
+    if (s.in_flight.size() != 0 && s.in_flight[0].end_known && !fec_mode(p)) begin
       frame_c f = s.in_flight[0];
       if ((f.kind == ABORT_FROM || f.kind == ABORT_PULSE) && c == f.end_cycle - 2 + f.offset)
         tx.abort_req[p] <= 1'b1;
@@ -859,6 +880,14 @@ module tb_pcs_tx;
     idle(0, 5);
     rst <= 1'b0;
     idle(0, 5);
+
+    if ($value$plusargs("fec_case=%s", fec_case_name)) begin
+      run_fec_case(fec_case_name);
+      errors += u_csr_monitor.differences();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     if ($test$plusargs("fec")) begin
       run_fec();

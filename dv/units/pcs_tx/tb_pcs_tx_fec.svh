@@ -7,6 +7,13 @@
   localparam logic [256:0] CW_MARKER = {{4{AM_LANE0}}, 1'b0};
   localparam int FEC_LATENCY_MIN = 4;
   localparam int FEC_LATENCY_MAX = 10;
+  localparam int FEC_LATENCY_PLAIN_MAX = 7;
+
+  // bins 0 to 3 start block in place k of the group before the marker, 4 to 7 in the group after
+  // it, 8 to 15 the same for the terminate block, 16 a frame on both sides, 17 idle on both sides
+  localparam int MARKER_BINS = 18;
+  localparam int LOCK_WORDS = (65 + 66 * LOCK_HEADERS) / 80 + 2;
+  localparam int SWITCH_HOLD_LIMIT = 4000;
 
   class fec_port_c;
     bit on;
@@ -25,6 +32,49 @@
     int wait_cycles;
     bit late_pending;
     longint ignore_until;
+
+    // decode of each transcoded block as soon as its bits are in
+    int next_xblock;
+    int period_codewords;
+    string dumps[$];
+
+    // marker position against the groups on either side
+    block_type_e prev_kinds[4];
+    bit prev_valid;
+    bit bins_pending;
+    int marker_bins[MARKER_BINS];
+    int starts_at[CW_XBLOCKS][4];
+    int start_xblock[longint];
+    bit start_marker[longint];
+
+    // mode changes followed on the words
+    bit tracking;
+    bit rx_fec;
+    bit switch_pending;
+    bit switch_to;
+    longint switch_write;
+    logic [79:0] held_words[$];
+    longint held_cycles[$];
+    int held_tested;
+    bit fresh;
+    logic [57:0] saved_state[2];
+    bit saved_valid[2];
+    bit skip_gap;
+    int switches[2];
+    longint switch_delay_max[2];
+    int switch_frames_max[2];
+    int starts_taken;
+    int starts_at_write;
+    int fresh_choice[4];
+    logic [57:0] resume_state;
+    bit resume_valid;
+    bit resume_exact;
+    int unknown_starts;
+    int unchecked_frames;
+    bit cw_marker;
+    int fresh_kinds[2];
+    int leftover_bits_max;
+    longint slow_starts[$];
   endclass
 
   fec_port_c fec_ports[PORTS];
@@ -79,49 +129,116 @@
     return 8'h00;
   endfunction
 
+  function automatic bit fec_mode(input int p);
+    return fec_ports[p].tracking ? fec_ports[p].rx_fec : fec_ports[p].on;
+  endfunction
+
   // descramble one block, restoring the type nibble of a first control block
-  function automatic void fec_block(input int p, input logic [1:0] sync, input logic [63:0] bits,
-                                    input bit restore, input longint block_cycle,
-                                    input longint start_cycle);
-    port_c s = ports[p];
+  function automatic logic [63:0] fec_descramble_with(ref logic [57:0] state,
+                                                      input logic [63:0] bits, input bit restore,
+                                                      output bit known);
     logic [63:0] payload;
     logic [7:0] block_type;
-    bit known = 1;
+    known = 1;
     for (int i = 0; i < 64; i++) begin
       bit received;
-      if (restore && i == 4) begin
-        block_type = type_of_nibble(payload[3:0], known);
-        if (!known && fec_ports[p].aligned && s.synced)
-          fail($sformatf("port %0d first control block with unknown low nibble", p));
-      end
+      if (restore && i == 4) block_type = type_of_nibble(payload[3:0], known);
       if (restore && i >= 4 && i < 8) begin
         payload[i] = block_type[i];
-        received = payload[i] ^ s.descrambler[38] ^ s.descrambler[57];
+        received = payload[i] ^ state[38] ^ state[57];
       end else begin
         received = bits[i];
-        payload[i] = received ^ s.descrambler[38] ^ s.descrambler[57];
+        payload[i] = received ^ state[38] ^ state[57];
       end
-      s.descrambler = {s.descrambler[56:0], received};
+      state = {state[56:0], received};
     end
+    return payload;
+  endfunction
+
+  // The first block after a mode change is descrambled with the line history of the stream
+  // before it, of the same mode's last period, or the reset state, whichever gives an idle or
+  // start block, because the spec leaves open whether the two modes share one scrambler.
+  function automatic logic [63:0] fec_descramble_block(input int p, input logic [1:0] sync,
+                                                       input logic [63:0] bits,
+                                                       input bit restore, output bit known);
+    port_c s = ports[p];
+    fec_port_c fp = fec_ports[p];
+    logic [57:0] candidates[4];
+    bit usable[4];
+    logic [63:0] payload;
+    logic [57:0] state;
+    if (!fp.fresh) return fec_descramble_with(s.descrambler, bits, restore, known);
+    fp.fresh = 0;
+    candidates[0] = s.descrambler;
+    candidates[1] = fp.saved_state[fec_mode(p)];
+    candidates[2] = '1;
+    candidates[3] = fp.resume_state;
+    usable = '{1'b1, fp.saved_valid[fec_mode(p)], 1'b1, fp.resume_valid};
+    fp.resume_valid = 0;
+    for (int i = 0; i < 4; i++) begin
+      block_type_e kind;
+      if (!usable[i]) continue;
+      state = candidates[i];
+      payload = fec_descramble_with(state, bits, restore, known);
+      kind = classify(sync, payload);
+      if (kind == TYPE_S && payload[63:8] != 56'hD5_5555_5555_5555) kind = TYPE_E;
+      if (known && (kind == TYPE_C || kind == TYPE_S)) begin
+        s.descrambler = state;
+        fp.fresh_choice[i]++;
+        $display("FEC port %0d cycle %0d: first block after the mode change is %0s with the %0s state",
+                 p, now(), kind == TYPE_S ? "a start" : "idle",
+                 i == 0 ? "running" : i == 1 ? "own-mode" : i == 2 ? "reset" : "line tail");
+        fp.fresh_kinds[kind == TYPE_S]++;
+        return payload;
+      end
+    end
+    // Back in 64B/66B mode the gearbox may go on inside a block whose first bits were never sent,
+    // so with fewer than 58 bits of it on the line the next block cannot be descrambled. The
+    // receiver then waits for the next idle block, as after block lock.
+    if (!fec_mode(p) && !fp.resume_exact) begin
+      fp.unknown_starts++;
+      s.skip_blocks = 1;
+      s.synced = 0;
+      return fec_descramble_with(s.descrambler, bits, restore, known);
+    end
+    fail($sformatf("port %0d first block after the mode change is neither idle nor a start", p));
+    return fec_descramble_with(s.descrambler, bits, restore, known);
+  endfunction
+
+  function automatic block_type_e fec_block(input int p, input logic [1:0] sync,
+                                            input logic [63:0] bits, input bit restore,
+                                            input longint block_cycle, input longint start_cycle,
+                                            input int place);
+    port_c s = ports[p];
+    fec_port_c fp = fec_ports[p];
+    logic [63:0] payload;
+    bit known;
+    payload = fec_descramble_block(p, sync, bits, restore, known);
+    if (restore && !known && fp.aligned && s.synced)
+      fail($sformatf("port %0d first control block with unknown low nibble", p));
     if (sync == 2'b01 && payload[7:0] == 8'h78) begin
-      if (fec_ports[p].current_marker)
-        fec_ports[p].start_after_marker[fec_ports[p].current_xblock] = 1;
+      if (fp.current_marker) fp.start_after_marker[fp.current_xblock] = 1;
+      fp.starts_at[fp.current_xblock][place]++;
+      fp.start_xblock[start_cycle] = fp.current_xblock;
+      fp.start_marker[start_cycle] = fp.current_marker;
       rx_block(p, sync, payload, start_cycle, 0);
     end else begin
       rx_block(p, sync, payload, block_cycle, 0);
     end
+    return classify(sync, payload);
   endfunction
 
   // one transcoded block whose bit 0 is codeword bit base
   function automatic void fec_xblock(input int p, input logic [256:0] xblock, input longint cycle0,
-                                     input int base);
+                                     input int base, output block_type_e kinds[4]);
     int pos;
     bit first = 1;
     longint bit0_cycle = cycle0 + base / 80;
     if (xblock[0]) begin
       for (int k = 0; k < 4; k++) begin
         pos = 1 + 64 * k;
-        fec_block(p, 2'b10, xblock[pos+:64], 0, bit0_cycle, cycle0 + (base + pos) / 80);
+        kinds[k] = fec_block(p, 2'b10, xblock[pos+:64], 0, bit0_cycle,
+                             cycle0 + (base + pos) / 80, k);
       end
       return;
     end
@@ -129,40 +246,76 @@
     pos = 5;
     for (int k = 0; k < 4; k++) begin
       if (xblock[1+k]) begin
-        fec_block(p, 2'b10, xblock[pos+:64], 0, bit0_cycle, cycle0 + (base + pos) / 80);
+        kinds[k] = fec_block(p, 2'b10, xblock[pos+:64], 0, bit0_cycle,
+                             cycle0 + (base + pos) / 80, k);
         pos += 64;
       end else if (first) begin
         logic [63:0] bits = {xblock[pos+4+:56], 4'h0, xblock[pos+:4]};
-        fec_block(p, 2'b01, bits, 1, bit0_cycle, cycle0 + (base + pos) / 80);
+        kinds[k] = fec_block(p, 2'b01, bits, 1, bit0_cycle, cycle0 + (base + pos) / 80, k);
         pos += 60;
         first = 0;
       end else begin
-        fec_block(p, 2'b01, xblock[pos+:64], 0, bit0_cycle, cycle0 + (base + pos) / 80);
+        kinds[k] = fec_block(p, 2'b01, xblock[pos+:64], 0, bit0_cycle,
+                             cycle0 + (base + pos) / 80, k);
         pos += 64;
       end
     end
   endfunction
 
-  function automatic void fec_codeword(input int p);
+  function automatic void fec_marker_bins(input int p, input block_type_e earlier[4],
+                                          input block_type_e later[4]);
     fec_port_c fp = fec_ports[p];
-    logic [66*80-1:0] bits;
+    bit data_both = 1;
+    bit idle_both = 1;
+    for (int k = 0; k < 4; k++) begin
+      if (earlier[k] == TYPE_S) fp.marker_bins[k]++;
+      if (later[k] == TYPE_S) fp.marker_bins[4+k]++;
+      if (earlier[k] == TYPE_T) fp.marker_bins[8+k]++;
+      if (later[k] == TYPE_T) fp.marker_bins[12+k]++;
+      data_both &= earlier[k] == TYPE_D && later[k] == TYPE_D;
+      idle_both &= earlier[k] == TYPE_C && later[k] == TYPE_C;
+    end
+    if (data_both) fp.marker_bins[16]++;
+    if (idle_both) fp.marker_bins[17]++;
+  endfunction
+
+  function automatic void fec_decode_xblock(input int p, input int b);
+    fec_port_c fp = fec_ports[p];
+    logic [66*80-1:0] bits = '0;
+    logic [256:0] xblock;
+    block_type_e kinds[4];
     bit marker_due = fp.index % fp.spacing == 0;
     foreach (fp.words[w]) bits[80*w+:80] = fp.words[w];
-    for (int b = 0; b < CW_XBLOCKS; b++) begin
-      logic [256:0] xblock = bits[XBLOCK_BITS*b+:XBLOCK_BITS];
-      if (b == 0 && xblock == CW_MARKER) begin
-        if (!marker_due) fail($sformatf("port %0d marker in codeword %0d", p, fp.index));
-        fp.markers++;
-        if (ports[p].mac_in_frame) fp.marker_frames++;
-        continue;
-      end
-      if (b == 0 && marker_due) fail($sformatf("port %0d codeword %0d has no marker", p, fp.index));
-      fp.current_xblock = b;
-      fp.current_marker = marker_due;
-      fec_xblock(p, xblock, fp.first_cycle, XBLOCK_BITS * b);
+    xblock = bits[XBLOCK_BITS*b+:XBLOCK_BITS];
+    if (b == 0 && xblock == CW_MARKER) begin
+      if (!marker_due) fail($sformatf("port %0d marker in codeword %0d", p, fp.index));
+      fp.cw_marker = 1;
+      if (ports[p].mac_in_frame) fp.marker_frames++;
+      fp.bins_pending = fp.prev_valid;
+      return;
     end
+    if (b == 0 && marker_due) fail($sformatf("port %0d codeword %0d has no marker", p, fp.index));
+    fp.current_xblock = b;
+    fp.current_marker = marker_due;
+    fec_xblock(p, xblock, fp.first_cycle, XBLOCK_BITS * b, kinds);
+    if (fp.bins_pending) fec_marker_bins(p, fp.prev_kinds, kinds);
+    fp.bins_pending = 0;
+    fp.prev_kinds = kinds;
+    fp.prev_valid = 1;
+  endfunction
+
+  // parity of a whole codeword against the model encoder
+  function automatic void fec_codeword(input int p);
+    fec_port_c fp = fec_ports[p];
+    fec_codeword_t bits;
+    fec_codeword_t expected;
+    foreach (fp.words[w]) bits[80*w+:80] = fp.words[w];
+    expected = fec_encode(bits[FEC_MESSAGE_BITS-1:0]);
+    if (expected != bits) fail($sformatf("port %0d codeword %0d parity differs from the model", p, fp.index));
+    if (fp.cw_marker) fp.markers++;
     fp.index++;
     fp.codewords++;
+    fp.period_codewords++;
   endfunction
 
   function automatic void fec_word(input int p, input logic [79:0] word, input longint c);
@@ -174,8 +327,16 @@
       fp.index = 0;
       fp.words.delete();
     end
-    if (fp.words.size() == 0) fp.first_cycle = c;
+    if (fp.words.size() == 0) begin
+      fp.first_cycle = c;
+      fp.next_xblock = 0;
+      fp.cw_marker = 0;
+    end
     fp.words.push_back(word);
+    while (fp.next_xblock < CW_XBLOCKS && 80 * fp.words.size() >= XBLOCK_BITS * (fp.next_xblock + 1)) begin
+      fec_decode_xblock(p, fp.next_xblock);
+      fp.next_xblock++;
+    end
     if (fp.words.size() == CW_WORDS) begin
       fec_codeword(p);
       fp.words.delete();
@@ -188,6 +349,7 @@
       int latency = int'(c - f.take_cycle);
       if (latency < fec_latency_min) fec_latency_min = latency;
       if (latency > fec_latency_max) fec_latency_max = latency;
+      if (latency > FEC_LATENCY_PLAIN_MAX) fec_ports[p].slow_starts.push_back(c);
       fec_latency_samples++;
     end
   endfunction
@@ -232,23 +394,38 @@
   endfunction
 
   // the receiver starts again after a mode change, and words of the old mode are skipped
+  // the csr tasks drive one bus, so forked ports take turns
+  bit fec_csr_busy = 0;
+
+  task automatic fec_csr_claim();
+    while (fec_csr_busy) @(posedge clk);
+    fec_csr_busy = 1;
+  endtask
+
   task automatic set_mode(input int p, input bit rate, input bit fec);
     fec_ports[p].on = HAS_25G && rate && fec;
     fec_ports[p].aligned = 0;
+    fec_ports[p].prev_valid = 0;
+    fec_ports[p].bins_pending = 0;
+    fec_ports[p].fresh = fec_ports[p].on;
     fec_ports[p].words.delete();
     if (!fec_ports[p].on) fec_ports[p].ignore_until = now() + 40;
     rx_reset(p);
     ports[p].rate_next = HAS_25G && rate;
     ports[p].rate_at = now() + RATE_DELAY;
     ports[p].rate_pending = 1;
+    fec_csr_claim();
     csr_write(port_addr(8'(p), PCS_RX_CTRL), 32'(rate) | (32'(fec) << 1));
     @(posedge clk);
+    fec_csr_busy = 0;
   endtask
 
   task automatic set_spacing(input int p, input int written, input int used);
     fec_ports[p].spacing = used;
+    fec_csr_claim();
     csr_write(fec_port_addr(8'(p), FEC_SPACING), 32'(written));
     @(posedge clk);
+    fec_csr_busy = 0;
   endtask
 
   // an abort by waiting cycle for every terminate position, a frame queued behind each

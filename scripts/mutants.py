@@ -127,6 +127,11 @@ def draw(args):
         pool += candidates(unit)
     # shuffle every candidate, drawn or not, so a later draw continues the same order
     pool = [c for c in shuffled(pool, args.seed) if (c[1], str(c[2])) not in taken]
+    # a file filter keeps the order of the whole draw, so it only skips lines of other files
+    if args.files:
+        pool = [c for c in pool if c[1] in args.files or pathlib.Path(c[1]).name in args.files]
+        if not pool:
+            raise SystemExit("no candidate line in " + ", ".join(args.files))
     wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
     for row in rows:
         wanted[row["kind"]] -= 1
@@ -272,6 +277,7 @@ def main():
     p_draw.add_argument("--seed", type=int, default=2026)
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--units", nargs="*", default=UNITS)
+    p_draw.add_argument("--files", nargs="*", help="draw only from these files of the units, by name or path")
     p_run = sub.add_parser("run")
     p_run.add_argument("--only", nargs="*")
     p_run.add_argument("--units", nargs="*")

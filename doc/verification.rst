@@ -973,6 +973,18 @@ strategy. To repeat one, make the mutated copy with
        reset cycle, when ``init_done`` is low and no answer is given. The fault then changes
        ``rdata`` without ``ack``, which the host engine ignores.
 
+Rows 47 to 50 were drawn for the RS-FEC transmit files, which had no row, with
+``python3 scripts/mutants.py draw --count 40 --units pcs_tx --files dzh_pcs_tx_fec.sv
+dzh_pcs_tx_rs.sv``. The file filter is applied after the shuffle of the whole pool, so the order of
+the draw is kept and only the lines of other files are skipped. All four lines fell in
+dzh_pcs_tx_fec.sv. The first test of the pcs_tx list runs without FEC, so their test column names
+an FEC test. Rows 49 and 50 are killed by ``pcs_tx_fec``, and row 48 by
+``pcs_tx_fec_marker_sweep``, in which a start block then waits up to 12 cycles against the 10 that
+the specification allows. Row 47 survives. ``pcs_tx_fec``, ``pcs_tx_fec_marker_sweep``,
+``pcs_tx_fec_lengths`` and ``pcs_tx_fec_host`` print the same figures with the fault as without
+it, but it has not been shown equivalent. An eqy run with the ``sat`` strategy on dzh_pcs_tx_fec
+was stopped after 10 minutes with 48 partitions proved and most still to go.
+
 Coverage
 --------
 

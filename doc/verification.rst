@@ -378,6 +378,24 @@ left on an idle port.
      - 1,200 frames per port with the lengths of host frames (1 to 256 bytes, two in five a
        multiple of 64 bytes or one past it), back to back. Every frame must arrive whole, and at
        least 20 markers must fall inside frames on each port.
+   * - ``pcs_tx_fec_mode_change``
+     - SPACING 4 and 6
+     - CTRL.FEC set and cleared 24 times on port 0 and 20 times on port 1, 5 to 250 cycles into
+       a run of back-to-back frames of up to 400 bytes or, every fourth time, of frames after
+       idle gaps. No frame may span a change, every frame must arrive whole in the mode it was
+       sent in, STATUS must show the written mode at once, each FEC period must begin with a
+       marker codeword, and the codewords of every period go through the checks above.
+
+In ``pcs_tx_fec_mode_change`` the receiver follows the words through each change. The first FEC
+word is the one that starts with the marker, and the return to 64B/66B is the first word from
+which 40 block boundaries show valid sync headers, the words before it being the last of the cut
+codeword. The first block of a new mode is descrambled with the line history, the history of the
+mode's previous period or the reset state, whichever gives an idle or start block, because the
+specification does not say whether the two modes share a scrambler. Two things are not checked
+across a change: the gap, because the cut word or codeword can take an idle block with it, and
+the first 64B/66B block after FEC when fewer than 58 bits of the block before it were sent, since
+it cannot be descrambled. The receiver then waits for the next idle block, and the frames before
+it are counted as unchecked.
 
 The figures below are from the last run.
 
@@ -399,6 +417,14 @@ The figures below are from the last run.
      - 1,859 and 1,873 codewords with 117 and 375 markers, 112 and 369 of them inside frames.
    * - ``pcs_tx_fec_host``
      - 327 codewords per port with 82 and 55 markers, 70 and 48 of them inside frames.
+   * - ``pcs_tx_fec_mode_change``
+     - Fails (``dv/lists/pcs_tx.known``). 22 changes to FEC and 22 back, the new mode on the line
+       at most 85 cycles after a write to FEC and 607 after a write back, with up to 26 frames
+       started in between under back-to-back traffic. Every FEC period began with the marker,
+       its first block descrambled from the reset state. In 4 of the 22 returns to 64B/66B the
+       codeword was cut one or two words after the ``end_commit`` word of a frame, whose last
+       blocks were then never sent. 18 first blocks after FEC could not be descrambled, and no
+       frame was left unchecked by it.
 
 .. include:: verification_top.rst
 

@@ -51,6 +51,7 @@ module tb_pcs_tx;
     bit back_to_back;
     bit idle_before;
     bit rate_changed;
+    bit after_switch;
     bit start_rate;
     longint take_cycle;
     longint start_cycle;
@@ -307,7 +308,7 @@ module tb_pcs_tx;
     // Gap and deficit idle count. The gap across a mode change is not checked, because the cut
     // word or codeword can take an idle block with it. The deficit count then restarts at 0, which
     // keeps it at or below the design's count, so the minimum check stays sound.
-    if (fec_ports[p].skip_gap) begin
+    if (f.after_switch) begin
       s.deficit = 0;
     end else if (s.have_prev) begin
       k_prev = (s.last_checked.padded + 4) % 8;
@@ -322,7 +323,6 @@ module tb_pcs_tx;
       s.deficit = s.deficit + 12 - g;
       if (s.deficit < 0) s.deficit = 0;
     end
-    fec_ports[p].skip_gap = 0;
     s.have_prev = 1;
     s.last_checked = f;
   endfunction
@@ -339,6 +339,8 @@ module tb_pcs_tx;
     end
     if (s.to_check.size() != 0 && s.to_check[0].start_cycle == block_cycle) begin
       d.frame = s.to_check.pop_front();
+      d.frame.after_switch = fec_ports[p].gap_reset;
+      fec_ports[p].gap_reset = 0;
     end else begin
       fail($sformatf("port %0d decoded a start at %0d with no start_commit", p, block_cycle));
     end

@@ -59,7 +59,7 @@
     bit fresh;
     logic [57:0] saved_state[2];
     bit saved_valid[2];
-    bit skip_gap;
+    bit gap_reset;
     int switches[2];
     longint switch_delay_max[2];
     int switch_frames_max[2];

@@ -175,7 +175,7 @@
     fp.saved_valid[fp.rx_fec] = 1;
     fp.rx_fec = to_fec;
     fp.fresh = 1;
-    fp.skip_gap = 1;
+    fp.gap_reset = 1;
     fp.prev_valid = 0;
     fp.bins_pending = 0;
     fp.switch_pending = 0;

@@ -89,12 +89,14 @@ module dzh_serdes_rx_bfm
   int              group_mark_at     [$];
   int              group_mark_kinds  [$];
   tb_frame         group_mark_frames [$];
+  tb_frame         group_term_frames [$];
 
   // codewords on the wire as sent, by the stream position of their first bit
   longint          stream_base;
   longint          sent_start   [$];
   fec_codeword_t   sent_bits    [$];
   bit              sent_marker  [$];
+  longint          sent_number  [$];
 
   // what the receiver must count, for codewords whose last word was driven
   int              fec_codewords;
@@ -126,6 +128,8 @@ module dzh_serdes_rx_bfm
     gray_edge = -1;
     gray_sync = '{0, 0};
     stream_base = 0;
+    rx_cw_checked[PORT] = -1;
+    rx_cw_open[PORT] = -1;
 
     // random phase against core_clk unless a test set one at time zero
     #1;
@@ -142,11 +146,31 @@ module dzh_serdes_rx_bfm
   function automatic bit aligned();
     tb_frame candidate = rx_queue[PORT][0];
     longint c, bit_pos;
+    if (candidate.end_codeword && fec_on) return ends_codeword(candidate);
     if (candidate.align_byte < 0) return 1;
     c = char_pos + 8 + candidate.align_byte;
     if (fec_on) bit_pos = fec_aligned_position(candidate, c);
     else bit_pos = gearbox_bits + 66 * (c / 8 - char_pos / 8) + 2 + 8 * (c % 8) + 7;
     return bit_pos % word_bits(PORT) == candidate.align_bit;
+  endfunction
+
+  // The last byte must be lane 7 of the last block of the last transcoded block of a codeword,
+  // counted over the groups ahead as the codewords and markers come.
+  function automatic bit ends_codeword(tb_frame candidate);
+    longint c = char_pos + 8 + candidate.data.size() - 1;
+    int slot = fec_group_size + int'(c / 8 - char_pos / 8);
+    int xcount = fec_xcount;
+    longint number = fec_current;
+    if (c % 8 != 7 || slot % 4 != 3) return 0;
+    for (int g = 0; g < slot / 4; g++) begin
+      xcount++;
+      if (xcount == FEC_XBLOCKS) begin
+        xcount = 0;
+        number++;
+        if ((number - fec_origin) % fec_spacing == 0) xcount = 1;
+      end
+    end
+    return xcount == FEC_XBLOCKS - 1;
   endfunction
 
   // In FEC mode the byte's position depends on the kinds of the blocks in its group and on
@@ -284,16 +308,19 @@ module dzh_serdes_rx_bfm
     fec_xcount = 0;
     sent_start.push_back(stream_base + gearbox_bits);
     sent_bits.push_back('0);
+    sent_number.push_back(fec_current);
     sent_marker.push_back((fec_current - fec_origin) % fec_spacing == 0);
     if (sent_marker[$]) fec_place(FEC_MARKER);
   endfunction
 
   // Error patterns are added as the bits go out, after the parity is formed on the clean message.
-  function automatic void fec_place(fec_xblock_t xblock);
+  // A group made by errors has the clean form given in its place, and extra adds errors of its own.
+  function automatic void fec_place(fec_xblock_t xblock, bit replaced = 0, fec_xblock_t clean = '0,
+                                    fec_xblock_t extra = '0);
     int offset = FEC_XBLOCK_BITS * fec_xcount;
     fec_codeword_t errors = fec_errors.exists(fec_current) ? fec_errors[fec_current] : '0;
-    fec_xblock_t sent = xblock ^ errors[offset+:FEC_XBLOCK_BITS];
-    fec_message[offset+:FEC_XBLOCK_BITS] = xblock;
+    fec_xblock_t sent = xblock ^ errors[offset+:FEC_XBLOCK_BITS] ^ extra;
+    fec_message[offset+:FEC_XBLOCK_BITS] = replaced ? clean : xblock;
     sent_bits[$][offset+:FEC_XBLOCK_BITS] = sent;
     to_gearbox(sent, FEC_XBLOCK_BITS);
     fec_xcount++;
@@ -326,8 +353,37 @@ module dzh_serdes_rx_bfm
     fec_xblock_t xblock = fec_transcode(fec_group, valid);
     int first = 4;
     longint base = gearbox_bits;
+    bit ghost = 0;
+    fec_xblock_t clean = '0;
+    fec_xblock_t extra = '0;
     if (valid) foreach (fec_group[j]) if (first == 4 && fec_group[j][1:0] != FEC_SYNC_DATA) first = j;
     if (!valid) fec_invalid_groups++;
+
+    // codewords of the frames with marks here
+    foreach (group_sof_frames[i]) begin
+      group_sof_frames[i].cw_first = fec_current;
+      if (group_sof_frames[i].ghost) ghost = 1;
+
+      // bit 0 set turns the group into four data blocks, which are dropped outside a frame
+      if (group_sof_frames[i].kill_start) extra[0] = 1'b1;
+    end
+    foreach (group_byte_frames[i]) if (group_byte_frames[i].ghost) ghost = 1;
+    while (group_term_frames.size() > 0) begin
+      tb_frame owner = group_term_frames.pop_front();
+      owner.cw_last = fec_current;
+      owner.term_word = (FEC_XBLOCK_BITS * fec_xcount) / FEC_WORD_BITS;
+      if (owner.ghost) ghost = 1;
+    end
+
+    // The parity of a group that errors made out of idle covers four idle blocks. The scrambler
+    // runs on over the frame, so the blocks after it descramble as sent.
+    if (ghost) begin
+      logic [57:0] state = scrambler;
+      fec_block_t idles[4];
+      bit idle_valid;
+      foreach (idles[j]) idles[j] = {fec_scramble(state, 64'h1e), FEC_SYNC_CTRL};
+      clean = fec_transcode(idles, idle_valid);
+    end
 
     while (group_sof_at.size() > 0) begin
       sof_bits.push_back(base + group_offset(xblock[0], first, group_sof_at.pop_front()));
@@ -344,7 +400,7 @@ module dzh_serdes_rx_bfm
     end
 
     fec_group_size = 0;
-    fec_place(xblock);
+    fec_place(xblock, ghost, clean, extra);
   endfunction
 
   // decode every codeword whose last bit has gone out
@@ -353,7 +409,10 @@ module dzh_serdes_rx_bfm
       fec_codeword_t received = sent_bits.pop_front();
       fec_codeword_t corrected;
       int count = fec_decode(received, corrected);
+      longint number = sent_number.pop_front();
       void'(sent_start.pop_front());
+      if (count != 0) rx_cw_bad[PORT][number] = 1;
+      rx_cw_checked[PORT] = number;
       if (sent_marker.pop_front()) begin
         fec_markers++;
         if (fec_marker_distance(fec_xblock(received, 0)) > FEC_MARKER_VALID_BITS) fec_bad_markers++;
@@ -456,6 +515,7 @@ module dzh_serdes_rx_bfm
     end else if (char_pos % 4 == 0 && char_pos >= next_start && rx_queue[PORT].size() > 0 &&
                  $realtime >= rx_queue[PORT][0].send_time && rst == 0 && aligned()) begin
       frame = rx_queue[PORT].pop_front();
+      frame.fec = fec_on;
       frame_pos = 1;
       rx_current[PORT] = frame;
       rx_current_pos[PORT] = 0;
@@ -548,6 +608,8 @@ module dzh_serdes_rx_bfm
     for (int j = 0; j < 8; j++) begin
       if (lane_owners[j] == null) continue;
       if (ctrl[j] && value[j] == XC_TERM) put_mark(MARK_END, 2 + 8 * j + 7, null);
+      if (ctrl[j] && value[j] == XC_TERM && fec_on) group_term_frames.push_back(lane_owners[j]);
+      if (ctrl[j] && value[j] == XC_TERM && !fec_on) lane_owners[j].fec = 0;
       if (ctrl[j]) continue;
       if (index[j] == -2) put_mark(MARK_START, 2 + 8 * pbyte[j] + 7, lane_owners[j]);
       put_mark(MARK_BYTE, 2 + 8 * pbyte[j] + 7, lane_owners[j]);
@@ -657,6 +719,12 @@ module dzh_serdes_rx_bfm
     gearbox_bits -= width;
     stream_base += width;
     fec_count_sent();
+    rx_cw_open[PORT] = -1;
+    foreach (sent_start[i])
+      if (sent_start[i] <= stream_base && stream_base < sent_start[i] + FEC_CODEWORD_BITS) begin
+        rx_cw_open[PORT] = sent_number[i];
+        rx_cw_left[PORT] = int'((sent_start[i] + FEC_CODEWORD_BITS - stream_base + width - 1) / width);
+      end
 
     // the word is sampled at the next rx_clk edge
     while (byte_bits.size() > 0 && byte_bits[0] < width) begin

@@ -43,6 +43,23 @@ package dzh_tb_pkg;
     int      error_block       = -1;
     int      term_bytes        = -1;
     int      idles_before;
+
+    // RS-FEC codewords of the start and terminate blocks, numbered by the RX BFM
+    bit      fec;
+    longint  cw_first          = -1;
+    longint  cw_last           = -1;
+    int      term_word         = -1;
+    bit      cancel;
+    bit      cut_cancel;
+
+    // error injection: the start block is spoiled so that no frame opens, or the frame is made
+    // by errors out of idle blocks
+    bit      kill_start;
+    bit      ghost;
+
+    // in RS-FEC mode the frame waits in idle until its last byte ends the last block of a
+    // codeword, which needs a length that is a multiple of 4
+    bit      end_codeword;
   endclass
 
   // core edge counter, advanced with a nonblocking assignment so that every
@@ -86,6 +103,13 @@ package dzh_tb_pkg;
   int rx_idle_flip_odds[NUM_PORTS];
   longint rx_idle_flipped[NUM_PORTS];
   realtime edge_times[65536];
+
+  // RS-FEC codewords of each RX BFM: the last one decoded, those with a nonzero syndrome, and the
+  // one on the wire with its words still to go
+  longint rx_cw_checked[NUM_PORTS];
+  bit rx_cw_bad[NUM_PORTS][longint];
+  longint rx_cw_open[NUM_PORTS];
+  int rx_cw_left[NUM_PORTS];
   tb_frame rx_done[$];
 
   tb_frame tx_frames[NUM_PORTS][$];

@@ -182,6 +182,20 @@ package dzh_ref_pkg;
     logic [15:0] dport;
   } rx_info_t;
 
+  // a frame that waits in the model for the check of its codewords, with how it ended
+  typedef enum int {
+    RX_WHOLE,
+    RX_CUT,
+    RX_BROKEN,
+    RX_CUT_HOST
+  } rx_end_e;
+
+  class rx_waiting;
+    tb_frame frame;
+    rx_end_e kind;
+    int      kept;
+  endclass
+
   function automatic logic [31:0] crc_remainder(logic [31:0] key, logic [31:0] poly);
     logic [63:0] dividend = {key, 32'd0};
     for (int i = 63; i >= 32; i--) if (dividend[i]) dividend[i-:33] ^= {1'b1, poly};
@@ -445,13 +459,90 @@ package dzh_ref_pkg;
       events.push_back(ev);
     endfunction
 
+    // On an RS-FEC port a frame waits until the BFM has decoded the codeword of its terminate,
+    // and the frames of its port wait behind it in order. It is cancelled when its own checks
+    // pass and a codeword from its start to its terminate had a nonzero syndrome, or when a cut
+    // came while it waited.
+    rx_waiting waiting[NUM_PORTS][$];
+    longint cancel_direct[NUM_PORTS];
+    longint cancel_settled[NUM_PORTS];
+    longint cancel_either[NUM_PORTS];
+
+    function automatic void hold_frame(tb_frame frame, rx_end_e kind, int kept = 0);
+      rx_waiting entry = new();
+      entry.frame = frame;
+      entry.kind = kind;
+      entry.kept = kept;
+      waiting[frame.port].push_back(entry);
+    endfunction
+
+    function automatic bit fec_busy();
+      foreach (waiting[p]) if (waiting[p].size() > 0) return 1;
+      return 0;
+    endfunction
+
+    // loss of alignment, rx_rst, a mode change or an overflow on an RS-FEC port
+    function automatic void fec_cut(int port);
+      foreach (waiting[port][i]) if (waiting[port][i].kind == RX_WHOLE) waiting[port][i].frame.cut_cancel = 1;
+    endfunction
+
+    function automatic bit codeword_ready(tb_frame frame);
+      return !frame.fec || frame.cw_last >= 0 && rx_cw_checked[frame.port] >= frame.cw_last;
+    endfunction
+
+    // A bad codeword two or more before the terminate's is checked before the verdict, so the
+    // verdict is VERDICT_CANCEL at once. A bad terminate codeword settles a waiting verdict. The
+    // codeword before it is checked within a few cycles of the terminate block, either way.
+    function automatic void fec_verdict(tb_frame frame);
+      longint first = (frame.cw_first >= 0) ? frame.cw_first : frame.cw_last;
+      bit direct = 0;
+      bit either = 0;
+      bit settled = frame.cut_cancel;
+      if (!frame.fec) return;
+      for (longint c = first; c <= frame.cw_last; c++) begin
+        if (!rx_cw_bad[frame.port].exists(c)) continue;
+        if (c + 2 <= frame.cw_last || c + 1 == frame.cw_last && frame.term_word >= 12) direct = 1;
+        else if (c + 1 == frame.cw_last) either = 1;
+        else settled = 1;
+      end
+      if (!direct && !either && !settled) return;
+      frame.cancel = 1;
+      if (rx_parse(frame.data, max_frame).verdict != VERDICT_GOOD || frame.corrupt) return;
+      if (direct) cancel_direct[frame.port]++;
+      else if (either) cancel_either[frame.port]++;
+      else cancel_settled[frame.port]++;
+    endfunction
+
+    function automatic void release_frames(int port);
+      while (waiting[port].size() > 0) begin
+        rx_waiting entry = waiting[port][0];
+        if (entry.kind == RX_WHOLE && !codeword_ready(entry.frame)) break;
+        void'(waiting[port].pop_front());
+        case (entry.kind)
+          RX_WHOLE: begin
+            fec_verdict(entry.frame);
+            rx_whole(entry.frame);
+          end
+          RX_CUT: rx_cut_now(entry.frame);
+          RX_BROKEN: rx_broken_now(entry.frame, entry.kept);
+          default: rx_cut_host_now(entry.frame);
+        endcase
+      end
+    endfunction
+
     // every RX frame passes here when it has ended on the wire
     function automatic void rx_frame(tb_frame frame);
+      if (frame.fec || waiting[frame.port].size() > 0) hold_frame(frame, RX_WHOLE);
+      else rx_whole(frame);
+    endfunction
+
+    function automatic void rx_whole(tb_frame frame);
       rx_info_t info = rx_parse(frame.data, max_frame);
       int port = frame.port;
       frame_ids[port]++;
       frame.frame_id = frame_ids[port] - 1;
       if (frame.corrupt && info.verdict == VERDICT_GOOD) info.verdict = VERDICT_FCS;
+      if (frame.cancel && info.verdict == VERDICT_GOOD) info.verdict = VERDICT_CANCEL;
       verdicts[port][info.verdict]++;
       if (port >= NUM_FEED_PORTS) begin
         to_host(frame, info.verdict);
@@ -486,6 +577,12 @@ package dzh_ref_pkg;
     // its bytes were through the RX FIFO depends on the cycle of the cut, so its record may hold
     // any leading part of the frame.
     function automatic void rx_frame_cut_host(tb_frame frame);
+      fec_cut(frame.port);
+      if (waiting[frame.port].size() > 0) hold_frame(frame, RX_CUT_HOST);
+      else rx_cut_host_now(frame);
+    endfunction
+
+    function automatic void rx_cut_host_now(tb_frame frame);
       int port = frame.port;
       frame_ids[port]++;
       frame.frame_id = frame_ids[port] - 1;
@@ -513,6 +610,7 @@ package dzh_ref_pkg;
     // from a hold expiry.
     function automatic void tick(longint cycle);
       now = cycle;
+      for (int p = 0; p < NUM_PORTS; p++) if (waiting[p].size() > 0) release_frames(p);
       for (int v = 0; v < NUM_VENUES; v++)
       for (int line = 0; line < 2; line++)
       if (line_frames[v][line].size() > 0 && now - head_since[v][line] >= longint'(hold[v]))
@@ -623,6 +721,12 @@ package dzh_ref_pkg;
 
     // a frame closed by rx_rst: counted as cut, its shown messages tainted
     function automatic void rx_frame_cut(tb_frame frame);
+      fec_cut(frame.port);
+      if (waiting[frame.port].size() > 0) hold_frame(frame, RX_CUT);
+      else rx_cut_now(frame);
+    endfunction
+
+    function automatic void rx_cut_now(tb_frame frame);
       rx_info_t info = rx_parse(frame.data, max_frame);
       frame_ids[frame.port]++;
       verdicts[frame.port][VERDICT_CUT]++;
@@ -632,6 +736,12 @@ package dzh_ref_pkg;
 
     // a frame closed by a lock loss after its first kept bytes; it reaches the feed cut short
     function automatic void rx_frame_broken(tb_frame frame, int kept);
+      fec_cut(frame.port);
+      if (waiting[frame.port].size() > 0) hold_frame(frame, RX_BROKEN, kept);
+      else rx_broken_now(frame, kept);
+    endfunction
+
+    function automatic void rx_broken_now(tb_frame frame, int kept);
       tb_frame  shown = new();
       rx_info_t info;
       int port = frame.port;
@@ -1037,7 +1147,8 @@ package dzh_ref_pkg;
     // An order keeps its trigger's verdict however many frames its trigger port receives
     // while it waits, so only the trigger frame itself decides.
     function automatic bit trigger_good(tb_frame frame);
-      return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt;
+      return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt &&
+          !frame.cancel;
     endfunction
 
     // The payload length of the template committed when the order is accepted, 0 before the

@@ -647,7 +647,7 @@ task automatic check_counters();
     expect_counter(venue_addr(8'(v), TRIG_MISSING), model.missing[v], "rules missing a field");
   end
   for (int p = 0; p < NUM_FEED_PORTS; p++) begin
-    expect_counter(port_addr(8'(p), MAC_RX_GOOD), model.verdicts[p][VERDICT_GOOD], "good frames");
+    check_good_given(p);
     expect_counter(port_addr(8'(p), MAC_RX_FCS), model.verdicts[p][VERDICT_FCS], "FCS errors");
     expect_counter(port_addr(8'(p), MAC_RX_RUNT), model.verdicts[p][VERDICT_RUNT], "runts");
     expect_counter(port_addr(8'(p), MAC_RX_OVERSIZE), model.verdicts[p][VERDICT_OVERSIZE],
@@ -668,8 +668,6 @@ task automatic check_counters();
                    "frames not UDP");
     expect_counter(port_addr(8'(p), PARSE_NO_MATCH), model.parse_count[p][PR_NO_MATCH],
                    "filter misses");
-    expect_counter(port_addr(8'(p), PARSE_BAD_FRAME),
-                   model.frame_ids[p] - model.verdicts[p][VERDICT_GOOD], "bad verdicts");
   end
   expect_counter(RISK_ACCEPTED, model.all_orders.size(), "orders accepted");
   expect_counter(RISK_ORDER_ID, model.order_id, "next order id");
@@ -684,6 +682,25 @@ task automatic check_counters();
   counter_addr.delete();
   counter_value.delete();
   counter_name.delete();
+endtask
+
+// A waiting good verdict is given with reason GOOD and counted as good, in MAC_RX GOOD and as a
+// verdict with good set in PARSE, also when a settle event later cancels its frame. Where the check
+// of the codeword before the terminate's can come on either side of the verdict, the count lies
+// in a range.
+task automatic check_good_given(input int port);
+  logic [31:0] good, bad;
+  longint low = model.verdicts[port][VERDICT_GOOD] + model.cancel_settled[port];
+  longint high = low + model.cancel_either[port];
+  reg_read(port_addr(8'(port), MAC_RX_GOOD), good);
+  reg_read(port_addr(8'(port), PARSE_BAD_FRAME), bad);
+  if (longint'(good) < low || longint'(good) > high)
+    tb_error($sformatf("port %0d: MAC_RX GOOD reads %0d, expected %0d to %0d (%0d settled good, %0d waiting and cancelled, %0d either way)",
+                       port, good, low, high, model.verdicts[port][VERDICT_GOOD],
+                       model.cancel_settled[port], model.cancel_either[port]));
+  if (longint'(bad) + longint'(good) != model.frame_ids[port])
+    tb_error($sformatf("port %0d: PARSE BAD_FRAME reads %0d with %0d good, expected %0d frames",
+                       port, bad, good, model.frame_ids[port]));
 endtask
 
 task automatic wait_quiet(input int cycles);
@@ -706,6 +723,8 @@ task automatic finish_test(input bit orders, input bit counters, input bit log);
   string command;
   int status;
   int frames = 0;
+  for (int guard = 0; model.fec_busy() && guard < 20000; guard++) @(posedge core_clk);
+  if (model.fec_busy()) tb_error("frames of an RS-FEC port still wait for the check of their codewords");
   if (orders) begin
     for (int s = 0; s < NUM_SESSIONS; s++)
     foreach (model.orders[s][i])

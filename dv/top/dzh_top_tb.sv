@@ -264,5 +264,6 @@ module dzh_top_tb;
   `include "dzh_top_tests_flood.svh"
   `include "dzh_top_tests_hostframe.svh"
   `include "dzh_top_tests_fec.svh"
+  `include "dzh_top_tests_fec_cancel.svh"
 
 endmodule

@@ -216,6 +216,11 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
   int s = find_session(frame.data, frame.port);
   logic [31:0] seq;
   logic [15:0] id;
+  // An FEC port frame reaches the model only once its codewords are checked, which can be after
+  // an order of it was aborted on the wire, so such an abort waits for the model.
+  if (frame.aborted && !last_try && s >= 0 && model.fec_busy() &&
+      (model.orders[s].size() == 0 || model.orders[s][0].trig_good))
+    return 0;
   if (frame.aborted) return score_aborted(frame, s);
   if (raw_expect[frame.port].size() > 0 && same_frame(frame.data, raw_expect[frame.port][0])) begin
     void'(raw_expect[frame.port].pop_front());

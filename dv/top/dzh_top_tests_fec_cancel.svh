@@ -148,6 +148,9 @@ task automatic test_fec_settle_burst();
   void'(fec_read_spacing());
   void'(abort_ppm());
   if (!$value$plusargs("frames=%d", frames)) frames = 400;
+
+  // an ACK for every order would fill the slow-path queues of both order ports
+  peer_ack_enable = 0;
   set_pair_rates(1, 1);
   setup_large(8);
   for (int s = 0; s < NUM_SESSIONS; s++) setup_session(s, s % NUM_ORDER_PORTS, MODE_ABORTABLE);

@@ -577,8 +577,33 @@ blocks to its Clause 49 receive model, so the order scoreboard, the pcaps and ``
 work as without FEC. With FEC the latency end point is the word that carries the first payload
 bit of the order's start block.
 
-The reference model needs no change for FEC. A clean FEC link is transparent, and the tests mark
-a frame whose data symbols they corrupt as corrupt, which the model takes as a bad FCS. The BFM
+The RX BFM numbers the codewords it sends and tags every frame with the codewords of its start
+block and of its terminate block, so the codeword of a frame whose FCS ends the last block of a
+codeword is the next one. It decodes every codeword with its model decoder once the last word has
+gone out and records those with a nonzero syndrome. On an FEC port the reference model holds each
+frame until the BFM has decoded its terminate codeword, with the later frames of the port behind
+it, and then gives it its own verdict as without FEC. A frame that passes its own checks becomes
+VERDICT_CANCEL when a codeword from its start to its terminate had a nonzero syndrome, or when a
+cut (rx_rst, loss of alignment or a mode change) came while it waited. A cancelled frame is then
+handled as a bad FCS everywhere else in the model: its abortable orders must not leave whole, its
+immediate orders are logged TXS_UNCONFIRMED or aborted, an accepted packet is tainted with its book
+writes kept, and its slow-path record carries reason 7 with good clear. The tests mark a frame whose
+data symbols they corrupt as corrupt, which the model takes as a bad FCS.
+
+MAC_RX GOOD and the verdicts with good set that PARSE counts include the waiting verdicts that a
+settle event later cancels, because such a verdict is given with reason GOOD. A bad codeword two or
+more codewords before the terminate's is checked before the verdict, which is then VERDICT_CANCEL,
+and a bad terminate codeword always settles a waiting verdict. A bad codeword just before the
+terminate's is checked within a few cycles of the verdict on either side, unless the terminate lies
+12 or more words into its codeword, so for such frames GOOD is checked within a range. MAC_RX
+CANCELLED has no register yet and is not read.
+
+Error injection in the BFM has three forms besides symbol errors at a codeword and marker bit
+errors. A frame marked kill_start has bit 0 of the transcoded block of its start block set, which
+turns the group into four data blocks that the receiver drops outside a frame, so the frame is
+lost. A frame marked ghost is sent as it is, but the parity of every transcoded block that holds
+its bytes is computed over four idle blocks, as if errors had made the frame out of idle. A frame
+marked end_codeword waits in idle until its last byte ends the last block of a codeword. The BFM
 predicts the start beat of a frame for the 64B/66B path, and the specification bounds the RS-FEC
 path only by 2 cycles above it, so the RX stamp of a slow-path or log record of a port that has
 run with FEC may be up to 2 cycles later than predicted. CORRECTED, CORRECTED_SYMBOLS and
@@ -632,7 +657,7 @@ ALIGN_LOSSES and MARKER_ERRORS must stay zero on every clean FEC port.
        abortable session. Three in four get 1 to 16 symbol errors in the payload of the third
        transcoded block of the next codeword, which leaves the FCS bad, and the orders, log
        records and rejects must be those of a bad FCS without FEC. The others get 1 to 6
-       errors in the parity alone and must trade as good frames. The decoder counters must
+       errors in the parity alone, which cancel the frame. The decoder counters must
        equal the BFM's, with one decoded codeword per frame.
    * - ``fec_mode_change``
      - large
@@ -654,6 +679,47 @@ ALIGN_LOSSES and MARKER_ERRORS must stay zero on every clean FEC port.
        value, CTRL, the TX mode, STATUS and every FEC counter of the four ports must read zero,
        and the block must trade again once FEC is set anew.
 
+   * - ``fec_cancel_single``
+     - large
+     - Nine packets of 1,500 bytes with three trades each for an immediate and an abortable
+       session on FEC line A of venue 0, each copied on FEC line B after A has ended. One in three
+       gets one symbol error in a data symbol of a codeword inside the packet (a bad FCS), one in
+       three one in a parity symbol (cancelled), and the rest none. The tainted ranges, the copies
+       dropped as duplicates, the orders on the wire and in the log, and the book's last trades
+       must be as the model predicts, with the book writes of tainted packets kept.
+   * - ``fec_settle_burst``
+     - large
+     - 400 trade frames of 74 bytes, the shortest that carries a trade, back to back at the
+       minimum gap on FEC feed port 0, so that up to 7 or 8 end in one codeword, each firing an
+       abortable order on one of eight sessions. Every sixteenth frame is 80 bytes long and ends
+       its FCS in the last block of a codeword. Every order must leave whole and PENDING_ABORTS
+       must read zero on both order ports.
+   * - ``fec_start_errors``
+     - large
+     - On FEC feed port 0, a trade whose start block is destroyed (lost, its copy on line B
+       trades), a destroyed slow-path frame, and frames made out of idle: a trade (cancelled, its
+       range tainted, the copy on line B a duplicate), a slow-path frame (reason 7) and one with a
+       bad FCS (reason FCS). On FEC order port 0, ACKs of the session's orders made out of idle,
+       with a destroyed start and in codewords with a parity error must leave SND_UNA alone, and
+       a clean ACK must set it. Each frame is at least three codewords from the next.
+   * - ``fec_cancel_counters``
+     - large
+     - 24 trade frames of 1,500 bytes on FEC feed port 0, each followed at the minimum gap by a
+       slow-path frame, with random errors: 1 to 7 and 8 to 16 data symbols, 1 to 7 and 8 to 14
+       parity symbols, parity errors in two consecutive codewords, up to 8 bit errors in the next
+       marker, or none. CORRECTED, CORRECTED_SYMBOLS and UNCORRECTABLE must equal the BFM
+       decoder's counts, CODEWORDS must step with the BFM, and every frame must get the verdict
+       the model gives.
+   * - ``fec_cancel_reset``
+     - large
+     - Three frames whose verdicts wait for the codeword open on FEC feed port 0 when rx_rst
+       comes, which must all be cancelled, with an AXI4-Lite write and read, a host frame and a
+       frame on every port offered in the first cycle after the reset. Then four markers with more
+       than 8 bit errors lose alignment while slow-path frames arrive, with ALIGN_LOSSES at 1,
+       MARKER_ERRORS at 4 and the decoder counts without the codeword whose marker lost lock.
+       Last, core_rst while three verdicts wait, with a write and a read taken in the first
+       cycle after it, and nothing of the traffic before the reset seen after it.
+
 ``make test-long`` runs ``fec_latency`` with 10,000 triggers at each of the four pairings and
 ``fec_order_traffic`` with 10,000 triggers, all at SPACING 1024 (``dv/lists/long/top_fec_long.tests``).
 
@@ -666,6 +732,20 @@ CTRL.FEC is set. The four are listed in ``dv/lists/top_fec.known``. An earlier r
 ``fec_latency_feed`` with 200 triggers per pairing and phase failed only on one errored block
 counted on port 0 when CTRL.FEC was cleared between the pairings, the fault that
 ``pcs_rx_fec_mode`` shows. ``make test-long`` was not run on the RS-FEC tests.
+
+The five cancel tests and ``fec_symbol_errors`` were run on the RTL of this release, whose receive
+path has no cancel, with the model that cancels. Each fails on the frames that the model cancels
+and the RTL trades as good (their orders leave whole, no tainted range, slow-path reason 0,
+SND_UNA moved by an ACK made out of idle), and on nothing else that the runs showed, so the six
+are listed in ``dv/lists/top_fec.known`` until the cancel is built. In the same runs the decoder
+counters matched the BFM, PENDING_ABORTS read zero, the alignment loss of ``fec_cancel_reset``
+gave ALIGN_LOSSES 1 and MARKER_ERRORS 4, and the reads in the first cycle after rx_rst and
+core_rst were taken. ``fec_settle_burst`` sent all 400 orders whole, with up to 7 terminates in
+one codeword and 25 frames whose FCS ended a codeword, and failed only on slow-path frames dropped
+under an ACK for every order, which the test now stops. Those runs also showed an aborted order
+scored before the model had taken its held trigger, which the scoreboard now waits for. Neither
+change has been run yet, ``fec_cancel_single`` ran past the runner's 900 s timeout in that run,
+and the other RS-FEC tests and ``top_main_path`` were not run on this testbench.
 
 .. list-table::
    :header-rows: 1
@@ -705,8 +785,13 @@ Not yet checked
   records are checked in ``large_reject_flood``.
 * Bit errors in frame headers and in the sync headers of data blocks, whose effect on the frame
   the model cannot follow. The impairment tests place their flips where the outcome is defined.
-* Symbol errors in a transcoded header or a start block, invalid markers and HI_SER at the top
-  level. The pcs_rx tests cover them.
+* Symbol errors in a transcoded header other than the flag of a start block's group, and HI_SER
+  at the top level. The pcs_rx tests cover them.
+* The counter MAC_RX CANCELLED, which has no register yet, and the cancel of verdicts that wait
+  when a mode change or a FIFO overflow cuts an FEC port.
+* The loss of alignment with a verdict waiting. Lock falls a few words into the codeword of the
+  fourth bad marker, after the check of the codeword before it, so no frame can then be waiting,
+  and ``fec_cancel_reset`` keeps the line idle there.
 * ppm offsets on the order ports, other than the tests that set every RX clock at +-100 ppm (the
   abortable-mode, 25G latency and restart tests, and the host frame variants of
   ``make test-long``).

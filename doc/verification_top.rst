@@ -744,8 +744,9 @@ core_rst were taken. ``fec_settle_burst`` sent all 400 orders whole, with up to 
 one codeword and 25 frames whose FCS ended a codeword, and failed only on slow-path frames dropped
 under an ACK for every order, which the test now stops. Those runs also showed an aborted order
 scored before the model had taken its held trigger, which the scoreboard now waits for. Neither
-change has been run yet, ``fec_cancel_single`` ran past the runner's 900 s timeout in that run,
-and the other RS-FEC tests and ``top_main_path`` were not run on this testbench.
+change has been run yet. ``fec_cancel_single`` ran past the runner's 900 s timeout in that run,
+because after that early score every case waited out the 100,000-cycle guard of its settling
+wait. The other RS-FEC tests and ``top_main_path`` were not run on this testbench.
 
 .. list-table::
    :header-rows: 1

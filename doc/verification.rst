@@ -1020,8 +1020,11 @@ an FEC test. Rows 49 and 50 are killed by ``pcs_tx_fec``, and row 48 by
 ``pcs_tx_fec_marker_sweep``, in which a start block then waits up to 12 cycles against the 10 that
 the specification allows. Row 47 survives. ``pcs_tx_fec``, ``pcs_tx_fec_marker_sweep``,
 ``pcs_tx_fec_lengths`` and ``pcs_tx_fec_host`` print the same figures with the fault as without
-it, but it has not been shown equivalent. An eqy run with the ``sat`` strategy on dzh_pcs_tx_fec
-was stopped after 10 minutes with 48 partitions proved and most still to go.
+it. It is waived by argument, not by a proof. The fault changes the room table only at slots that
+send a group, and there fewer than 80 bits are held, because block b is loaded in the word that
+carries its bit 0. ``sending`` is then set, so ``start_pos``, the only user of the room, is not
+read. An eqy run with the ``sat`` strategy on dzh_pcs_tx_fec was stopped after 10 minutes with 48
+partitions proved and most still to go.
 
 Coverage
 --------

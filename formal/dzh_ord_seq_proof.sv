@@ -32,6 +32,7 @@ module dzh_ord_seq_proof
     input logic         [  NUM_SESSIONS-1:0][      15:0] tmpl_bytes,
     input logic         [         ROW_W-1:0]             tmpl_read_data,
     input dzh_verdict_t [NUM_FEED_PORTS-1:0]             verdict,
+    input dzh_settle_t  [NUM_FEED_PORTS-1:0]             settle,
     input logic                                          log_pop
 );
 
@@ -156,6 +157,7 @@ module dzh_ord_seq_proof
       .tmpl_read_addr  (tmpl_read_addr),
       .tmpl_read_data  (tmpl_read_data),
       .verdict         (verdict),
+      .settle          (settle),
       .log_ready       (log_ready),
       .log_entry       (log_entry),
       .log_status      (log_status),

@@ -62,6 +62,7 @@ module dzh_ord
   logic           [NUM_ORDER_PORTS-1:0][            15:0] return_ipid;
   dzh_tcp_rx_t                                            rx_tcp            [NUM_ORDER_PORTS];
   dzh_verdict_t                                           rx_verdict        [NUM_ORDER_PORTS];
+  dzh_settle_t                                            rx_settle         [NUM_ORDER_PORTS];
   logic           [NUM_ORDER_PORTS-1:0][  RISK_LANES-1:0] lane_bypass;
   logic           [NUM_ORDER_PORTS-1:0][NUM_SESSIONS-1:0] head_release;
   logic           [NUM_ORDER_PORTS-1:0][NUM_SESSIONS-1:0] head_drop;
@@ -103,12 +104,13 @@ module dzh_ord
 
   // trigger verdicts
   dzh_verdict_t   [ NUM_FEED_PORTS-1:0]                   feed_verdict;
+  dzh_settle_t    [ NUM_FEED_PORTS-1:0]                   feed_settle;
   logic           [     RISK_LANES-1:0][      PORT_W-1:0] lane_trig_port;
   logic           [     RISK_LANES-1:0][  FRAME_ID_W-1:0] lane_trig_frame;
   dzh_vstate_e    [     RISK_LANES-1:0]                   lane_trig_vstate;
   dzh_vstate_e    [     RISK_LANES-1:0]                   lane_stamped;
-  logic                                                   end_known         [ NUM_FEED_PORTS];
-  logic           [     FRAME_ID_W-1:0]                   end_id            [ NUM_FEED_PORTS];
+  logic                                                   due_known         [ NUM_FEED_PORTS];
+  logic           [     FRAME_ID_W-1:0]                   due_id            [ NUM_FEED_PORTS];
   logic           [         TIME_W-1:0]                   verdict_due       [ NUM_FEED_PORTS];
 
   // line rate and rs-fec mode of every port, taken from writes to the control register of its
@@ -143,6 +145,7 @@ module dzh_ord
 
   for (genvar p = 0; p < NUM_FEED_PORTS; p++) begin : g_feed_verdict
     assign feed_verdict[p] = rxinfo.verdict[p];
+    assign feed_settle[p]  = rxinfo.settle[p];
   end
 
   for (genvar l = 0; l < RISK_LANES; l++) begin : g_lane_trig
@@ -155,22 +158,26 @@ module dzh_ord
       .clk        (clk),
       .rst        (rst),
       .verdict    (rxinfo.verdict),
+      .settle     (rxinfo.settle),
       .frame_end  (rxinfo.frame_end),
       .rx_bytes   (rxinfo.rx_bytes),
+      .cw         (rxinfo.cw),
       .rate_25g   (rate_25g[NUM_FEED_PORTS-1:0]),
+      .fec        (fec[NUM_FEED_PORTS-1:0]),
       .now        (now),
       .query_port (lane_trig_port),
       .query_frame(lane_trig_frame),
       .query_state(lane_trig_vstate),
       .stamped    (lane_stamped),
-      .end_known  (end_known),
-      .end_id     (end_id),
+      .due_known  (due_known),
+      .due_id     (due_id),
       .due        (verdict_due)
   );
 
   for (genvar o = 0; o < NUM_ORDER_PORTS; o++) begin : g_rx
     assign rx_tcp[o] = rxinfo.tcp[NUM_FEED_PORTS+o];
     assign rx_verdict[o] = rxinfo.verdict[NUM_FEED_PORTS+o];
+    assign rx_settle[o] = rxinfo.settle[NUM_FEED_PORTS+o];
     assign risk.port_up[o] = rxinfo.link[NUM_FEED_PORTS+o].link_up;
   end
 
@@ -189,6 +196,7 @@ module dzh_ord
       .return_ipid   (return_ipid),
       .rx_tcp        (rx_tcp),
       .rx_verdict    (rx_verdict),
+      .rx_settle     (rx_settle),
       .enable        (enable),
       .order_port    (order_port),
       .tcp           (sess_tcp),
@@ -320,14 +328,15 @@ module dzh_ord
     logic              timed;
     logic [TIME_W-1:0] deadline;
 
-    // an abortable order whose trigger frame end is known gets a release deadline
+    // an abortable order whose trigger frame end is known gets a release deadline, on an rs-fec
+    // feed port only once the codeword position of that frame has been seen
     always_comb begin
       timed = 1'b0;
       deadline = verdict_due[0];
       for (int p = 0; p < NUM_FEED_PORTS; p++) begin
         if (risk.order[l].dec.trig_port == PORT_W'(p)) begin
-          timed = risk.order[l].mode == MODE_ABORTABLE && end_known[p] &&
-              end_id[p] == risk.order[l].dec.trig_frame;
+          timed = risk.order[l].mode == MODE_ABORTABLE && due_known[p] &&
+              due_id[p] == risk.order[l].dec.trig_frame;
           deadline = verdict_due[p];
         end
       end
@@ -404,6 +413,7 @@ module dzh_ord
         .push_entry(lane_entry),
         .pop       (session_pop[s]),
         .verdict   (feed_verdict),
+        .settle    (feed_settle),
         .head_valid(head_valid[s]),
         .head      (head_entry[s]),
         .empty     (queue_empty[s]),
@@ -554,6 +564,7 @@ module dzh_ord
         .tmpl_read_addr  (tmpl_read_addr_p),
         .tmpl_read_data  (tmpl_read_data[O]),
         .verdict         (feed_verdict),
+        .settle          (feed_settle),
         .log_ready       (log_ready_p),
         .log_entry       (log_entry_p),
         .log_status      (log_status_p),

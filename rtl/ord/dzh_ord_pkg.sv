@@ -29,6 +29,16 @@ package dzh_ord_pkg;
   localparam int RX_MARGIN_10G = 10;
   localparam int RX_MARGIN_25G = 8;
   localparam int MIN_PADDED = 60;
+
+  // release toward the settle event of an rs-fec feed port, in whole cycles and 64b/66b blocks
+  localparam int CW_WORDS = 66;
+  localparam int CW_BLOCKS = 80;
+  localparam int CW_BLOCKS_MARKER = 76;
+  localparam int CW_SPAN = 28;
+  localparam int SETTLE_MARGIN = 12;
+  localparam int SETTLE_STAGES = 3;
+  localparam int SETTLE_WORDS_W = 12;
+  localparam int SETTLE_SEGMENTS = 16;
   localparam int COMMIT_W = 8;
 
   // patched fields
@@ -239,15 +249,28 @@ package dzh_ord_pkg;
     return once[15:0] + 16'(once[16]);
   endfunction
 
-  // a pending trigger state takes the verdict of its own frame when one is broadcast
+  // A pending trigger state takes the final verdict of its own frame when one is broadcast, or
+  // the outcome of a settle event that covers the frame. A waiting good verdict leaves it pending.
   function automatic dzh_vstate_e vstate_next(dzh_vstate_e state, logic [PORT_W-1:0] port,
                                               logic [FRAME_ID_W-1:0] frame,
-                                              dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict);
+                                              dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
+                                              dzh_settle_t [NUM_FEED_PORTS-1:0] settle);
     dzh_vstate_e next;
+    dzh_settle_t own;
     next = state;
+    own  = '0;
+    for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+      if (port == PORT_W'(p)) begin
+        own = settle[p];
+      end
+    end
     if (state == VSTATE_PENDING) begin
+      if (settle_covers(own, port, frame)) begin
+        next = own.cancel ? VSTATE_BAD : VSTATE_GOOD;
+      end
       for (int p = 0; p < NUM_FEED_PORTS; p++) begin
-        if (verdict[p].valid && port == PORT_W'(p) && verdict[p].frame_id == frame) begin
+        if (verdict[p].valid && port == PORT_W'(p) && verdict[p].frame_id == frame &&
+            !(verdict[p].good && verdict[p].waiting)) begin
           next = verdict[p].good ? VSTATE_GOOD : VSTATE_BAD;
         end
       end
@@ -294,6 +317,20 @@ package dzh_ord_pkg;
     end
     return rate_25g ? COMMIT_25G[blocks] : COMMIT_10G[blocks];
   endfunction
+
+  // first block of each later codeword counted from the end of the current one, every one taken
+  // to begin with the marker
+  typedef logic [CW_SPAN-1:0][11:0] cw_bounds_t;
+
+  function automatic cw_bounds_t cw_bounds();
+    cw_bounds_t table_out;
+    for (int k = 0; k < CW_SPAN; k++) begin
+      table_out[k] = 12'(CW_BLOCKS_MARKER * (k + 1));
+    end
+    return table_out;
+  endfunction
+
+  localparam cw_bounds_t CW_BOUNDS = cw_bounds();
 
   // a is older than b when it left risk earlier
   function automatic logic age_older(logic [AGE_W-1:0] a, logic [AGE_W-1:0] b);

@@ -69,6 +69,7 @@ module dzh_ord_port
 
     // trigger verdicts
     input dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
+    input dzh_settle_t  [NUM_FEED_PORTS-1:0] settle,
 
     // order log
     output logic           log_ready,
@@ -505,7 +506,7 @@ module dzh_ord_port
 
   assign hold_push = ORDER && (start_order || drop_head);
   assign start_vstate = vstate_next(
-      start_entry.vstate, start_entry.trig_port, start_entry.trig_frame, verdict
+      start_entry.vstate, start_entry.trig_port, start_entry.trig_frame, verdict, settle
   );
 
   always_comb begin
@@ -543,7 +544,7 @@ module dzh_ord_port
   always_ff @(posedge clk) begin
     for (int h = 0; h < LOG_HOLD; h++) begin
       hold[h].entry.vstate <= vstate_next(hold[h].entry.vstate, hold[h].entry.trig_port,
-                                          hold[h].entry.trig_frame, verdict);
+                                          hold[h].entry.trig_frame, verdict, settle);
     end
     if (hold_push) begin
       hold[hold_write] <= push_entry;
@@ -584,7 +585,8 @@ module dzh_ord_port
       flight_length     <= start_length;
       flight_vstate     <= start_vstate;
     end else begin
-      flight_vstate <= vstate_next(flight_vstate, flight_trig_port, flight_trig_frame, verdict);
+      flight_vstate <= vstate_next(flight_vstate, flight_trig_port, flight_trig_frame, verdict,
+                                   settle);
     end
   end
 

@@ -8,6 +8,7 @@ module dzh_ord_queue
     input  queue_entry_t [    RISK_LANES-1:0] push_entry,
     input  logic                              pop,
     input  dzh_verdict_t [NUM_FEED_PORTS-1:0] verdict,
+    input  dzh_settle_t  [NUM_FEED_PORTS-1:0] settle,
     output logic                              head_valid,
     output queue_entry_t                      head,
     output logic                              empty,
@@ -32,11 +33,11 @@ module dzh_ord_queue
     end
   end
 
-  // waiting orders take the verdict of their trigger frame when it is broadcast
+  // waiting orders take the verdict of their trigger frame when it is broadcast or settled
   always_ff @(posedge clk) begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       entries[e].entry.vstate <= vstate_next(entries[e].entry.vstate, entries[e].entry.trig_port,
-                                             entries[e].entry.trig_frame, verdict);
+                                             entries[e].entry.trig_frame, verdict, settle);
     end
     for (int lane = 0; lane < RISK_LANES; lane++) begin
       if (push[lane]) begin

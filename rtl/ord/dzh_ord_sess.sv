@@ -22,6 +22,7 @@ module dzh_ord_sess
     // segments and verdicts of the order ports
     input dzh_tcp_rx_t  rx_tcp    [NUM_ORDER_PORTS],
     input dzh_verdict_t rx_verdict[NUM_ORDER_PORTS],
+    input dzh_settle_t  rx_settle [NUM_ORDER_PORTS],
 
     // session state
     output logic          [NUM_SESSIONS-1:0]                   enable,
@@ -107,9 +108,19 @@ module dzh_ord_sess
   dzh_tcp_rx_t  [NUM_ORDER_PORTS-1:0]                   matched;
 
   for (genvar o = 0; o < NUM_ORDER_PORTS; o++) begin : g_rx
-    logic verdict_now;
-    logic verdict_before;
-    logic verdict_waiting;
+    logic         verdict_now;
+    logic         verdict_before;
+    logic         verdict_waiting;
+    logic         judged;
+    dzh_tcp_rx_t  judged_segment;
+    logic         judged_pass;
+    logic         judged_later;
+    logic         judged_good;
+    logic         judged_wait;
+    logic         park;
+    logic         unpark;
+    dzh_tcp_rx_t  parked_segment;
+    logic         parked_good;
 
     // When the window is in the last beat of a short frame, as at 25G, the verdict comes with
     // the TCP fields or one cycle ahead of them, so both are matched against the new segment.
@@ -119,6 +130,90 @@ module dzh_ord_sess
         last_verdict[o].frame_id == rx_tcp[o].frame_id;
     assign verdict_waiting = waiting[o].valid && rx_verdict[o].valid &&
         rx_verdict[o].frame_id == waiting[o].frame_id;
+
+    assign judged = verdict_now || verdict_before || verdict_waiting;
+    assign judged_segment = (verdict_now || verdict_before) ? rx_tcp[o] : waiting[o];
+    assign judged_pass = (!verdict_now && verdict_before) ? last_verdict[o].good :
+        rx_verdict[o].good;
+    assign judged_later = (!verdict_now && verdict_before) ? last_verdict[o].waiting :
+        rx_verdict[o].waiting;
+    assign judged_good = judged && judged_pass;
+    assign judged_wait = judged_good && judged_later;
+
+    // segments whose good verdict waits for its settle event, in frame order
+    if (HAS_25G) begin : g_park
+      localparam int PARK_W = $clog2(SETTLE_SEGMENTS);
+
+      typedef struct packed {
+        logic        settled;
+        logic        good;
+        dzh_tcp_rx_t segment;
+      } parked_t;
+
+      parked_t     [SETTLE_SEGMENTS-1:0] parked;
+      logic        [SETTLE_SEGMENTS-1:0] held;
+      logic        [         PARK_W-1:0] read_ptr;
+      logic        [         PARK_W-1:0] write_ptr;
+      logic        [           PARK_W:0] count;
+      logic                              push;
+      logic                              push_covered;
+      logic        [     PORT_W-1:0]     line_port;
+
+      assign line_port = PORT_W'(NUM_FEED_PORTS + o);
+
+      // a segment with a final good verdict joins the queue behind waiting ones to stay in order
+      assign push = judged_wait || (judged_good && count != '0);
+      assign push_covered = settle_covers(rx_settle[o], line_port, judged_segment.frame_id);
+      logic head_covered;
+
+      // the head leaves in the cycle its settle event is seen
+      assign head_covered = !parked[read_ptr].settled &&
+          settle_covers(rx_settle[o], line_port, parked[read_ptr].segment.frame_id);
+      assign unpark = held[read_ptr] && (parked[read_ptr].settled || head_covered);
+      assign park = push;
+      assign parked_segment = parked[read_ptr].segment;
+      assign parked_good = head_covered ? !rx_settle[o].cancel : parked[read_ptr].good;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          held <= '0;
+          read_ptr <= '0;
+          write_ptr <= '0;
+          count <= '0;
+        end else begin
+          for (int e = 0; e < SETTLE_SEGMENTS; e++) begin
+            if (held[e] && !parked[e].settled &&
+                settle_covers(rx_settle[o], line_port, parked[e].segment.frame_id)) begin
+              parked[e].settled <= 1'b1;
+              parked[e].good <= !rx_settle[o].cancel;
+            end
+          end
+          if (unpark) begin
+            held[read_ptr] <= 1'b0;
+            read_ptr <= read_ptr + PARK_W'(1);
+          end
+          if (push && count != (PARK_W + 1)'(SETTLE_SEGMENTS)) begin
+            held[write_ptr] <= 1'b1;
+            parked[write_ptr] <= '{
+                settled: !judged_wait || push_covered,
+                good: !judged_wait || !rx_settle[o].cancel,
+                segment: judged_segment
+            };
+            write_ptr <= write_ptr + PARK_W'(1);
+          end
+          count <= count + (PARK_W + 1)'(push && count != (PARK_W + 1)'(SETTLE_SEGMENTS)) -
+              (PARK_W + 1)'(unpark);
+        end
+      end
+    end else begin : g_no_park
+      assign park = 1'b0;
+      assign unpark = 1'b0;
+      assign parked_segment = '0;
+      assign parked_good = 1'b0;
+
+      logic unused_wait;
+      assign unused_wait = ^{judged_wait, rx_settle[o]};
+    end
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -137,12 +232,12 @@ module dzh_ord_sess
           waiting[o].valid <= 1'b0;
         end
 
-        if (verdict_now || verdict_before) begin
-          segment[o] <= rx_tcp[o];
-          segment[o].valid <= verdict_now ? rx_verdict[o].good : last_verdict[o].good;
+        if (unpark) begin
+          segment[o] <= parked_segment;
+          segment[o].valid <= parked_good;
         end else begin
-          segment[o] <= waiting[o];
-          segment[o].valid <= verdict_waiting && rx_verdict[o].good;
+          segment[o] <= judged_segment;
+          segment[o].valid <= judged_good && !park;
         end
 
         matched[o] <= segment[o];

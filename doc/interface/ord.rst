@@ -105,6 +105,16 @@ trigger port receives meanwhile does not matter. Only the state decides release,
 log status. A frame cut by lock loss or rx_rst has a bad verdict (VERDICT_CUT) and is handled in
 the same way as a bad FCS.
 
+On a feed port in RS-FEC mode a good verdict can come with ``waiting`` set (Dezhou-T2T interface
+specification, RS-FEC links, Cancel and settle). Such a verdict leaves the state VSTATE_PENDING,
+and the table entry of its frame is marked waiting. A settle event on rxinfo.settle of the port in
+a cycle Z settles every waiting table entry of that port inside its range, and sets the state of
+every order still in VSTATE_PENDING whose trigger frame lies inside the range, from cycle Z + 1,
+to VSTATE_GOOD, or to VSTATE_BAD when ``cancel`` is set. An order taken in cycle Z is stamped from
+the settle event as well. A cancelled trigger frame (VERDICT_CANCEL) therefore drops, aborts or
+reports its orders exactly as a bad FCS does, whether its cancel comes as a final verdict or as a
+settle event. Table entries with a final verdict are left as they are.
+
 Abortable release
 ^^^^^^^^^^^^^^^^^
 
@@ -165,6 +175,67 @@ every port, taken from every write to that address, and uses 10G without FEC aft
 in the small build. pcs_tx changes its mode only at a frame boundary, so a frame that starts in
 the few cycles between the write and that boundary can be released for the wrong mode.
 
+RS-FEC feed ports
+'''''''''''''''''
+
+When the trigger port is in RS-FEC mode (its copy of RATE and FEC both set), a good verdict waits
+for the settle event of the codeword that holds the terminate block of the frame, so the release
+aims at that event instead of the verdict. The settle event must be on rxinfo.settle in cycle
+E - 2 at the latest, with E as above. rxinfo.cw gives the codeword position of the last byte of
+the frame beat, or of the last byte seen when the cycle has no frame beat, and that byte is at
+offset rx_bytes - 1 or later. With F and R as above, taken from rxinfo in cycle A - 3, and b, m
+and w the block, marker and left fields of rxinfo.cw in that cycle, the terminate block lies at
+most
+
+    t = b + ceil(R / 8) + 1
+
+blocks after the start of the current codeword, because the last FCS byte is at most ceil(R / 8)
+blocks after the block of the last byte seen and the terminate is in that block or the next. The
+current codeword has N = 76 blocks when m is set and 80 otherwise. The position of the next
+marker is not known in dzh_ord, so every later codeword is taken to have 76 blocks. The terminate
+lies in the codeword k codewords after the current one, with
+
+    k = 0 for t < N,  k = 1 + floor((t - N) / 76) otherwise,
+
+and the last RX word of that codeword comes w + 66 k words after the word of the byte seen. The
+latest settle event is then
+
+    Z = A - 3 + 12 + w + 66 k
+
+and the order is released from cycle S = max(A + 2, Z - D), with D as above for the order port, or
+from Z' + 2 if a settle event in a cycle Z' before that sets its trigger state to VSTATE_GOOD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycles
+     - Step of the margin of 12
+   * - -6
+     - A frame beat comes more than 6 cycles after the RX word of its last byte (one ``rx_clk``
+       stage more than without FEC).
+   * - 8
+     - The ``cw_last`` line beat of a codeword reaches dzh_mac_rx at most 8 cycles after the last
+       RX word of the codeword.
+   * - 6
+     - The ``cw_check`` beat follows the ``cw_last`` beat by at most 6 cycles.
+   * - 3
+     - The settle event comes 3 cycles after the ``cw_check`` beat.
+   * - 1
+     - 100 ppm between ``rx_clk`` and ``core_clk`` over w + 66 k words, less than one cycle for
+       every frame up to 16,387 bytes.
+
+An RX word takes one cycle, so no division is needed, and k is found by comparing t - N with the
+multiples of 76. The rule takes its inputs three cycles before the arrival because the
+computation is pipelined over three cycles. A later codeword with the full 80 blocks, or a
+terminate in the block of the last FCS byte, only makes the aim later than needed, so for a good
+frame on clean codewords PENDING_ABORTS stays at zero. A port in RS-FEC mode whose
+trigger frame end or codeword position is not known in cycle A - 3 (rxinfo.cw with ``fec``
+clear) waits for its trigger state. Feed ports without RS-FEC use the rule above unchanged.
+
+Untimed orders
+''''''''''''''
+
 An order whose trigger frame end is not known waits for its trigger state to leave
 VSTATE_PENDING. An order whose state is VSTATE_GOOD when it is taken in cycle A, as it arrived
 or as stamped in that cycle, starts in A + 2 at the earliest. One whose state is VSTATE_BAD is
@@ -196,7 +267,7 @@ than the 9.7 bytes per cycle that 25G takes on average.
      - S + 1
    * - Host frame started in cycle S
      - S + 2
-   * - Abortable order whose state becomes VSTATE_GOOD by a verdict in cycle V
+   * - Abortable order whose state becomes VSTATE_GOOD by a verdict or settle event in cycle V
      - V + 3 at the earliest (start in V + 2)
    * - Abortable order taken in cycle A with VSTATE_GOOD
      - A + 3 at the earliest (start in A + 2)
@@ -472,6 +543,14 @@ is in the last beat, as in a 64-byte frame at 25G, it comes with the TCP fields 
 of them, and the segment is matched to it there. A bad verdict discards the segment. Only the
 latest segment of a port waits for its verdict, which is enough because the verdict of a frame
 comes before the TCP header of the next frame.
+
+On an order port in RS-FEC mode a good verdict with ``waiting`` set puts the segment into a queue
+of 16 segments per order port, and so does a segment with a final good verdict while the queue is
+not empty, so that segments are applied in the order of their frames. A settle event of the port
+settles every queued segment inside its range, and a cancelled one is discarded. The oldest
+queued segment leaves in the cycle in which it is settled, or in the cycle after the one before it
+left, and updates the state three cycles later. At most 8 frames end in one codeword of 80 blocks
+and 2 more before its settle event, so the queue never fills.
 
 risk.sess_tcp shows DOWN, SND_UNA, SND_NXT and PEER_WND of every session from flops. A down
 session stays down until the host writes its session table entry. risk.port_up[o] is link_up of

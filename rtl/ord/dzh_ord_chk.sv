@@ -1,5 +1,6 @@
 module dzh_ord_chk
   import dzh_pkg::*;
+  import dzh_ord_pkg::*;
 (
     input logic                clk,
     input logic                rst,
@@ -18,7 +19,25 @@ module dzh_ord_chk
     input logic         [31:0] alloc_seq,
     input logic                return_valid,
     input logic         [31:0] return_seq,
-    input logic                tx_end_aborted
+    input logic                tx_end_aborted,
+
+    // release of abortable orders and their trigger state
+    input logic                                    start_order,
+    input logic                                    start_head,
+    input ord_entry_t                              start_entry,
+    input logic                                    start_timed,
+    input logic         [        TIME_W-1:0]       start_deadline,
+    input logic         [               8:0]       start_length,
+    input logic                                    tx_rate_25g,
+    input logic                                    tx_fec,
+    input logic                                    started_any,
+    input logic                                    flight_open,
+    input dzh_vstate_e                             flight_vstate,
+    input logic         [        PORT_W-1:0]       flight_trig_port,
+    input logic         [    FRAME_ID_W-1:0]       flight_trig_frame,
+    input logic                                    count_pending,
+    input dzh_verdict_t [NUM_FEED_PORTS-1:0]       verdict,
+    input dzh_settle_t  [NUM_FEED_PORTS-1:0]       settle
 );
 
   logic       in_frame;
@@ -114,5 +133,67 @@ module dzh_ord_chk
   assert property (@(posedge clk) disable iff (rst)
       return_valid |-> open != '0 && flight_alloc[0] && tx_end_commit && tx_end_aborted
       && return_seq == flight_seq[0]);
+
+  // An abortable order that starts with its trigger state pending was released by the rule, with
+  // a deadline no later than the cycle before the earliest commit of its last FCS block, so its
+  // verdict or settle event, due by the deadline, still aborts it. The time base advances as the
+  // one of dzh_ord does, and the port mode is the one the release check saw.
+  logic [TIME_W-1:0] now;
+  logic              rate_seen;
+  logic              fec_seen;
+  logic [TIME_W-1:0] margin;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(CYCLE_UNITS);
+    end
+    rate_seen <= tx_rate_25g;
+    fec_seen  <= tx_fec;
+  end
+
+  assign margin = now + TIME_W'(commit_cycles(start_length, rate_seen, fec_seen)) *
+      TIME_W'(CYCLE_UNITS) - start_deadline;
+
+  a_release_timed :
+  assert property (@(posedge clk) disable iff (rst)
+      start_order && start_entry.mode == MODE_ABORTABLE && start_entry.vstate == VSTATE_PENDING
+      |-> start_head && start_timed && !margin[TIME_W-1]);
+
+  // a frame whose trigger was settled good, or got a final good verdict, before the commit check
+  // is never counted as a pending abort
+  logic        good_seen;
+  dzh_settle_t own_settle;
+  logic        good_now;
+
+  always_comb begin
+    own_settle = '0;
+    good_now   = 1'b0;
+    for (int p = 0; p < NUM_FEED_PORTS; p++) begin
+      if (flight_trig_port == PORT_W'(p)) begin
+        own_settle = settle[p];
+        good_now = verdict[p].valid && verdict[p].good && !verdict[p].waiting &&
+            verdict[p].frame_id == flight_trig_frame;
+      end
+    end
+    good_now = good_now || (settle_covers(own_settle, flight_trig_port, flight_trig_frame) &&
+        !own_settle.cancel);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || started_any) begin
+      good_seen <= 1'b0;
+    end else if (flight_open && flight_vstate == VSTATE_PENDING && good_now) begin
+      good_seen <= 1'b1;
+    end
+  end
+
+  a_settled_good_kept :
+  assert property (@(posedge clk) disable iff (rst) good_seen |-> !count_pending);
+
+  a_settled_good_state :
+  assert property (@(posedge clk) disable iff (rst)
+      good_seen |-> flight_vstate == VSTATE_GOOD);
 
 endmodule

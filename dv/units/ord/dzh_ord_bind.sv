@@ -17,7 +17,23 @@ module dzh_ord_bind;
       .alloc_seq     (alloc_seq),
       .return_valid  (return_valid),
       .return_seq    (return_seq),
-      .tx_end_aborted(tx_end_aborted)
+      .tx_end_aborted(tx_end_aborted),
+      .start_order      (start_order),
+      .start_head       (start_head),
+      .start_entry      (start_entry),
+      .start_timed      (head_entry[pop_session].timed),
+      .start_deadline   (head_entry[pop_session].deadline),
+      .start_length     (start_length),
+      .tx_rate_25g      (tx_rate_25g),
+      .tx_fec           (tx_fec),
+      .started_any      (started_any),
+      .flight_open      (flight_open),
+      .flight_vstate    (flight_vstate),
+      .flight_trig_port (flight_trig_port),
+      .flight_trig_frame(flight_trig_frame),
+      .count_pending    (count_pending),
+      .verdict          (verdict),
+      .settle           (settle)
   );
 
   bind dzh_ord_txi dzh_ord_txi_chk u_txi_chk (

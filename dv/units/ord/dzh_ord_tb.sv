@@ -72,6 +72,10 @@ module dzh_ord_tb;
   int    discard_rate;
   int    tail_rate;
   bit    queue_line;
+  int    waiting_rate;
+  int    settle_rate;
+  int    cancel_rate;
+  bit    wait_acks;
   int    errors = 0;
 
   function automatic void fail(string text);
@@ -85,6 +89,9 @@ module dzh_ord_tb;
   bit          segment_good;
   longint      segment_tcp_due;
   longint      segment_verdict_due;
+  bit          segment_waiting;
+  longint      segment_settle_due;
+  logic [15:0] segment_first_id;
   longint      txi_first_take;
 
   // model state
@@ -184,6 +191,8 @@ module dzh_ord_tb;
     host_c  host;
   endclass
 
+  // A waiting trigger shows a good verdict with waiting set at its due cycle, and its outcome
+  // (good, or cancelled when good is clear) is known only at the settle event that covers it.
   class trigger_c;
     int     port;
     int     frame;
@@ -191,6 +200,10 @@ module dzh_ord_tb;
     longint due;
     longint verdict_cycle;
     bit     done;
+    bit     waiting;
+    bit     shown;
+    longint shown_cycle;
+    longint settle_at     = -1;
   endclass
 
   session_c    sessions        [  NUM_SESSIONS];
@@ -925,6 +938,7 @@ module dzh_ord_tb;
       t.frame = next_frame_id[port];
       next_frame_id[port] = (next_frame_id[port] + 1) & 32'hffff;
       t.good = $urandom_range(0, 99) >= bad_rate;
+      if (waiting_rate != 0) t.waiting = $urandom_range(0, 99) < waiting_rate;
       t.due = cycle + $urandom_range(0, verdict_delay);
       if (triggers[port].size() != 0 && t.due <= triggers[port][$].due)
         t.due = triggers[port][$].due + 1;
@@ -1134,6 +1148,49 @@ module dzh_ord_tb;
   bit  rx_end_sent[NUM_FEED_PORTS];
   int  rx_history [NUM_FEED_PORTS] [longint];
 
+  // A settle event of a feed port covers every waiting verdict shown before its cycle, from the
+  // oldest to the newest, and settles them all one way. It comes at random when settle_rate is
+  // set, or in the cycle a trigger names.
+  int settles_good;
+  int settles_cancel;
+
+  function automatic void drive_settle(int p);
+    trigger_c covered[$];
+    bit due_now;
+    bit cancel;
+    due_now = 1'b0;
+    cancel = 1'b0;
+    if (settle_rate != 0) begin
+      due_now = $urandom_range(0, 99) < settle_rate;
+      cancel  = $urandom_range(0, 99) < cancel_rate;
+    end
+    foreach (triggers[p][i]) begin
+      trigger_c t;
+      t = triggers[p][i];
+      if (!t.waiting || !t.shown || t.done || t.shown_cycle > cycle) continue;
+      covered.push_back(t);
+      if (t.settle_at == cycle + 1) begin
+        due_now = 1'b1;
+        cancel  = !t.good;
+      end
+    end
+    if (!due_now || covered.size() == 0) return;
+    foreach (covered[i]) begin
+      covered[i].done = 1'b1;
+      covered[i].good = !cancel;
+      covered[i].verdict_cycle = cycle + 1;
+    end
+    if (cancel) settles_cancel++;
+    else settles_good++;
+    u_rxinfo.settle[p] <= '{
+        valid: 1'b1,
+        cancel: cancel,
+        port: 3'(p),
+        first_id: 16'(covered[0].frame),
+        last_id: 16'(covered[$].frame)
+    };
+  endfunction
+
   function automatic int rx_model_bytes(int p, longint when);
     real blocks;
     int  bytes;
@@ -1149,6 +1206,140 @@ module dzh_ord_tb;
     return longint'($ceil(rx_start[p] + real'(closing + 1) / rx_blocks[p])) + 9;
   endfunction
 
+  // An rs-fec trigger frame on feed port 0 as the RS-FEC links part of the interface
+  // specification lays it out: 64B/66B blocks four to a transcoded block of 257 bits, twenty
+  // of those to a codeword of 66 RX words, and the codeword marker in place of the first four
+  // blocks of every fec_spacing-th codeword. A byte is shown in the frame beat of the RX word that
+  // holds its last bit, from 6 to 8 cycles after that word, and the frame beat that shows no new
+  // byte keeps the position of the last byte seen. The settle event of the terminate's codeword
+  // comes at the latest the specification allows: the cw_last beat 8 cycles after its word, the
+  // cw_check beat 6 cycles later and the settle 3 cycles after that.
+  bit                  rx_fec         [NUM_FEED_PORTS];
+  int                  fec_spacing;
+  longint              fec_beat_cycle [$];
+  int                  fec_beat_first [$];
+  int                  fec_beat_last  [$];
+  dzh_cw_pos_t         fec_beat_pos   [$];
+  longint              fec_end_cycle;
+  dzh_cw_pos_t         fec_cw_history [longint];
+
+  function automatic bit fec_marker(int codeword);
+    return codeword % fec_spacing == 0;
+  endfunction
+
+  function automatic int fec_blocks(int codeword);
+    return fec_marker(codeword) ? 76 : 80;
+  endfunction
+
+  // RX word, counted over all codewords, that holds the last bit of a lane of a block
+  function automatic int fec_word(int codeword, int block, int lane);
+    int transcoded;
+    int bit_end;
+    transcoded = block / 4 + (fec_marker(codeword) ? 1 : 0);
+    bit_end = 257 * transcoded + 1 + 64 * (block % 4) + 8 * lane + 7;
+    return 66 * codeword + bit_end / 80;
+  endfunction
+
+  function automatic void fec_advance(ref int codeword, ref int block, input int count);
+    for (int k = 0; k < count; k++) begin
+      block++;
+      if (block == fec_blocks(codeword)) begin
+        block = 0;
+        codeword++;
+      end
+    end
+  endfunction
+
+  // lays out a frame of the given length through the FCS and returns the cycles of its waiting
+  // verdict and of its settle event
+  function automatic void fec_frame(int length, real ppm, int extra, bit latest,
+                                    output longint verdict, output longint settle);
+    int codeword;
+    int block;
+    int start_lane;
+    int first_word;
+    int last_word;
+    int term_word;
+    real word_cycles;
+    real start;
+    longint line_beat;
+    fec_spacing = $urandom_range(1, 4);
+    codeword = $urandom_range(0, 7);
+    block = $urandom_range(0, fec_blocks(codeword) - 1);
+    start_lane = $urandom_range(0, 1) ? 0 : 4;
+    word_cycles = 1.0 / (1.0 + ppm);
+    first_word = fec_word(codeword, block, start_lane);
+    start = real'(cycle + 2);
+    fec_beat_cycle = {};
+    fec_beat_first = {};
+    fec_beat_last = {};
+    fec_beat_pos = {};
+    fec_cw_history.delete();
+    fec_end_cycle = -1;
+    last_word = -1;
+    term_word = 0;
+    for (int i = 0; i < length; i++) begin
+      int c;
+      int b;
+      int lane;
+      int word;
+      longint beat;
+      c = codeword;
+      b = block;
+      fec_advance(c, b, 1 + (i + start_lane) / 8);
+      lane = (i + start_lane) % 8;
+      word = fec_word(c, b, lane);
+      beat = longint'($floor(start + real'(word - first_word) * word_cycles + 6.0)) + 1 + extra;
+      if (fec_beat_cycle.size() == 0 || beat != fec_beat_cycle[$]) begin
+        fec_beat_cycle.push_back(beat);
+        fec_beat_first.push_back(i);
+        fec_beat_last.push_back(i);
+        fec_beat_pos.push_back('0);
+      end
+      fec_beat_last[$] = i;
+      fec_beat_pos[$] = '{fec: 1'b1, marker: fec_marker(c), block: 7'(b), left: 7'(65 - word % 66)};
+      if (i == length - 1) begin
+        // the terminate follows the last FCS byte in its block, or opens the next block
+        if (lane == 7) begin
+          fec_advance(c, b, 1);
+          term_word = fec_word(c, b, 0);
+        end else begin
+          term_word = fec_word(c, b, lane + 1);
+        end
+      end
+    end
+    line_beat = longint'($floor(start + real'(term_word - first_word) * word_cycles + 6.0)) + extra;
+    verdict = line_beat + 2;
+    last_word = 66 * (term_word / 66) + 65;
+    if (latest)
+      line_beat = longint'($floor(start + real'(last_word - first_word) * word_cycles + 8.0)) + 6;
+    else
+      line_beat = longint'($floor(start + real'(last_word - first_word) * word_cycles + 6.0)) +
+          extra + $urandom_range(0, 6);
+    settle = line_beat + 3;
+    if (settle <= verdict) settle = verdict + 1;
+  endfunction
+
+  function automatic int fec_shown(longint when);
+    int shown;
+    shown = -1;
+    foreach (fec_beat_cycle[m]) if (fec_beat_cycle[m] <= when) shown = m;
+    return shown;
+  endfunction
+
+  function automatic int fec_model_bytes(longint when);
+    int m;
+    m = fec_shown(when);
+    if (m < 0) return 0;
+    return (fec_beat_cycle[m] == when) ? fec_beat_first[m] : fec_beat_last[m] + 1;
+  endfunction
+
+  function automatic dzh_cw_pos_t fec_model_cw(longint when);
+    int m;
+    m = fec_shown(when);
+    return (m < 0) ? '0 : fec_beat_pos[m];
+  endfunction
+
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       u_rxinfo.verdict[p] <= '0;
@@ -1162,7 +1353,12 @@ module dzh_ord_tb;
     for (int p = 0; p < NUM_FEED_PORTS; p++) begin
       if (!rst && rx_active[p]) begin
         int bytes;
-        bytes = rx_model_bytes(p, cycle + 1);
+        bytes = rx_fec[p] ? fec_model_bytes(cycle + 1) : rx_model_bytes(p, cycle + 1);
+        if (rx_fec[p]) begin
+          u_rxinfo.cw[p] <= fec_model_cw(cycle + 1);
+          fec_cw_history[cycle+1] = fec_model_cw(cycle + 1);
+          if (bytes >= 24 && !rx_end_sent[p]) fec_end_cycle = cycle + 1;
+        end
         u_rxinfo.rx_bytes[p] <= OFS_W'(bytes);
         rx_history[p][cycle+1] = bytes;
         if (bytes >= 24 && !rx_end_sent[p]) begin
@@ -1179,36 +1375,56 @@ module dzh_ord_tb;
     if (!rst) begin
       for (int p = 0; p < NUM_FEED_PORTS; p++) begin
         foreach (triggers[p][i]) begin
-          if (!triggers[p][i].done) begin
+          if (!triggers[p][i].shown) begin
             if (cycle + 1 >= triggers[p][i].due) begin
-              triggers[p][i].done = 1'b1;
-              triggers[p][i].verdict_cycle = cycle + 1;
+              trigger_c t;
+              t = triggers[p][i];
+              t.shown = 1'b1;
+              t.shown_cycle = cycle + 1;
+              if (!t.waiting) begin
+                t.done = 1'b1;
+                t.verdict_cycle = cycle + 1;
+              end
               u_rxinfo.verdict[p] <= '{
                   valid: 1'b1,
-                  good: triggers[p][i].good,
-                  waiting: 1'b0,
-                  reason: triggers[p][i].good ? VERDICT_GOOD : VERDICT_FCS,
+                  good: t.good || t.waiting,
+                  waiting: t.waiting,
+                  reason: (t.good || t.waiting) ? VERDICT_GOOD :
+                      (t.frame % 3 == 0 && waiting_rate != 0) ? VERDICT_CANCEL : VERDICT_FCS,
                   port: 3'(p),
-                  frame_id: 16'(triggers[p][i].frame),
+                  frame_id: 16'(t.frame),
                   length: '0
               };
             end
             break;
           end
         end
+        drive_settle(p);
       end
+      if (burst_tcp.exists(cycle + 1)) u_rxinfo.tcp[burst_port] <= burst_tcp[cycle+1];
+      if (burst_verdict.exists(cycle + 1)) u_rxinfo.verdict[burst_port] <= burst_verdict[cycle+1];
+      if (burst_settle.exists(cycle + 1)) u_rxinfo.settle[burst_port] <= burst_settle[cycle+1];
       if (cycle + 1 == segment_tcp_due) begin
         u_rxinfo.tcp[segment_port] <= segment;
       end
       if (cycle + 1 == segment_verdict_due) begin
         u_rxinfo.verdict[segment_port] <= '{
             valid: 1'b1,
-            good: segment_good,
-            waiting: 1'b0,
-            reason: segment_good ? VERDICT_GOOD : VERDICT_FCS,
+            good: segment_good || segment_waiting,
+            waiting: segment_waiting,
+            reason: (segment_good || segment_waiting) ? VERDICT_GOOD : VERDICT_FCS,
             port: 3'(segment_port),
             frame_id: segment.frame_id,
             length: '0
+        };
+      end
+      if (cycle + 1 == segment_settle_due) begin
+        u_rxinfo.settle[segment_port] <= '{
+            valid: 1'b1,
+            cancel: !segment_good,
+            port: 3'(segment_port),
+            first_id: segment_first_id,
+            last_id: segment.frame_id
         };
       end
     end
@@ -1694,6 +1910,202 @@ module dzh_ord_tb;
     end
   endtask
 
+  // earliest start of an abortable order on a trigger from an rs-fec feed port by the release
+  // rule, from the rx state three cycles before its arrival, or -1 when that state gives none
+  function automatic longint release_expected_fec(order_c o);
+    session_c ss;
+    longint seen;
+    dzh_cw_pos_t pos;
+    int shown;
+    int frame_bytes;
+    int remaining;
+    int terminate;
+    int in_codeword;
+    int codewords;
+    int blocks;
+    int commit;
+    longint latest;
+    ss = sessions[o.session];
+    seen = o.arrival - 3;
+    if (fec_end_cycle < 0 || fec_end_cycle > seen || !fec_cw_history.exists(seen)) return -1;
+    pos = fec_cw_history[seen];
+    if (!pos.fec) return -1;
+    shown = rx_history[0][seen];
+    frame_bytes = ((rx_end_ofs[0] < 60) ? 60 : rx_end_ofs[0]) + 4;
+    remaining = (frame_bytes > shown) ? frame_bytes - shown : 0;
+    terminate = int'(pos.block) + (remaining + 7) / 8 + 1;
+    in_codeword = pos.marker ? 76 : 80;
+    codewords = (terminate < in_codeword) ? 0 : 1 + (terminate - in_codeword) / 76;
+    latest = seen + 12 + int'(pos.left) + 66 * codewords;
+    blocks = (((ss.length[ss.active] < 60) ? 60 : ss.length[ss.active]) + 11) / 8;
+    commit = (66 * blocks) / (port_25g[NUM_FEED_PORTS+o.order_port] ? 80 : 32);
+    if (port_fec[NUM_FEED_PORTS+o.order_port]) commit = fec_commit(blocks);
+    return (latest - commit > o.arrival + 2) ? latest - commit : o.arrival + 2;
+  endfunction
+
+  // a trigger frame from an rs-fec feed port, with the order arriving when a tenth, half or all
+  // of it has been shown (positions 0 to 2), after its waiting verdict (3) or after its settle
+  // event (4)
+  int fec_feed_checked;
+  int fec_feed_untimed;
+  int fec_feed_timed;
+
+  task automatic release_case_fec(bit tx_25g, bit tx_fec, int length, int position, bit good,
+                                  real ppm, bit latest, bit second);
+    trigger_c t;
+    trigger_c behind_trigger;
+    order_c o;
+    order_c next;
+    longint verdict;
+    longint settle;
+    longint expected;
+    longint fallback;
+    int target;
+    int session;
+    int extra;
+    wait_idle();
+    session = 0;
+    if (!port_fec[0]) set_fec(0);
+    if (tx_fec && !port_fec[NUM_FEED_PORTS+sessions[session].order_port])
+      set_fec(NUM_FEED_PORTS + sessions[session].order_port);
+    else if (!tx_fec && (port_25g[NUM_FEED_PORTS+sessions[session].order_port] != tx_25g ||
+                         port_fec[NUM_FEED_PORTS+sessions[session].order_port]))
+      set_rate(NUM_FEED_PORTS + sessions[session].order_port, tx_25g);
+    repeat (4) @(posedge clk);
+    if (second) good_trigger(behind_trigger);
+    extra = latest ? 0 : $urandom_range(0, 2);
+    fec_frame(length, ppm, extra, latest, verdict, settle);
+    t = new();
+    t.port = 0;
+    t.frame = next_frame_id[0];
+    next_frame_id[0] = (next_frame_id[0] + 1) & 32'hffff;
+    t.good = good;
+    t.waiting = 1'b1;
+    t.due = verdict;
+    t.settle_at = settle;
+    rx_fec[0] = 1'b1;
+    rx_active[0] = 1'b1;
+    rx_length[0] = length;
+    rx_end_ofs[0] = length - 4;
+    rx_frame[0] = t.frame;
+    rx_end_sent[0] = 1'b0;
+    rx_history[0].delete();
+    triggers[0].push_back(t);
+    trigger_by_id[0][t.frame] = t;
+    target = (position == 0) ? ((length / 10 > 48) ? length / 10 : 48) :
+        (position == 1) ? length / 2 : length;
+    if (position == 3) begin
+      while (!t.shown) @(posedge clk);
+    end else if (position == 4) begin
+      while (!t.done) @(posedge clk);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end else begin
+      while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < target) @(posedge clk);
+    end
+    o = new_order(session, 1'b1, 0, t.frame);
+    o.timed = 1'b1;
+    directed.push_back(o);
+    if (second) begin
+      @(posedge clk);
+      next = new_order(session, 1'b0, 1, behind_trigger.frame);
+      directed.push_back(next);
+    end
+    while (o.arrival == 0) @(posedge clk);
+    wait_logged(o);
+    if (second) wait_logged(next);
+    rx_active[0] = 1'b0;
+    rx_fec[0] = 1'b0;
+    fec_feed_checked++;
+
+    // the release rule, or the settle event if it comes first
+    expected = release_expected_fec(o);
+    fallback = (t.verdict_cycle + 2 > o.arrival + 2) ? t.verdict_cycle + 2 : o.arrival + 2;
+    if (expected < 0) fec_feed_untimed++;
+    else fec_feed_timed++;
+    if (expected < 0 || fallback < expected) expected = fallback;
+    o.release_at = expected;
+    if (good) begin
+      if (!o.sent || o.aborted)
+        fail($sformatf("order %0d on a good fec trigger was not sent whole (sent %0d aborted %0d)",
+                       o.id, o.sent, o.aborted));
+      else if (o.start != expected)
+        fail($sformatf(
+             "order %0d (fec feed to %0dG%s, %0d bytes, position %0d) started %0d cycles after arrival, expected %0d (settle %0d)",
+             o.id,
+             tx_25g ? 25 : 10,
+             tx_fec ? " fec" : "",
+             length,
+             position,
+             o.start - o.arrival,
+             expected - o.arrival,
+             t.verdict_cycle - o.arrival
+             ));
+      if (o.start - o.arrival > release_delay_max) release_delay_max = o.start - o.arrival;
+    end else if (o.sent) begin
+      if (o.start != expected)
+        fail($sformatf(
+             "order %0d on a cancelled fec trigger started %0d cycles after arrival, expected %0d",
+             o.id,
+             o.start - o.arrival,
+             expected - o.arrival
+             ));
+      if (!o.aborted) fail($sformatf("order %0d on a cancelled trigger was not aborted", o.id));
+      else bad_in_flight++;
+    end else if (!o.dropped) begin
+      fail($sformatf("order %0d on a cancelled trigger neither sent nor dropped", o.id));
+    end
+    if (second) begin
+      if (!next.sent || next.aborted)
+        fail($sformatf("order %0d behind order %0d was not sent whole", next.id, o.id));
+      else if (o.aborted && next.seq != o.seq)
+        fail($sformatf(
+             "order %0d took sequence %h, aborted order %0d had %h", next.id, next.seq, o.id, o.seq
+             ));
+      else if (o.aborted) returned_checked++;
+    end
+  endtask
+
+  // every pairing with the order port, short and long frames, every order position, both
+  // clock offsets, and settle events at the latest and earlier
+  task automatic settle_fec_release_test();
+    real ppm[2];
+    int lengths[3];
+    int templates[3];
+    logic [31:0] value;
+    ppm = '{1.0e-4, -1.0e-4};
+    lengths = '{64, 333, 1500};
+    templates = '{84, 101, 128};
+    commit_model = 1'b1;
+    for (int tx = 0; tx < 3; tx++) begin
+      new_template(0, templates[tx]);
+      foreach (lengths[k]) begin
+        for (int position = 0; position < 5; position++) begin
+          foreach (ppm[i]) begin
+            release_case_fec(tx != 0, tx == 2, lengths[k], position, 1'b1, ppm[i], 1'b1, 1'b0);
+            release_case_fec(tx != 0, tx == 2, lengths[k], position, 1'b1, ppm[i], 1'b0, 1'b0);
+          end
+        end
+      end
+      for (int position = 0; position < 4; position++) begin
+        release_case_fec(tx != 0, tx == 2, 1500, position, 1'b0, 1.0e-4, 1'b1, 1'b1);
+        release_case_fec(tx != 0, tx == 2, 64 + 40 * position, position, 1'b0, -1.0e-4, 1'b0,
+                         1'b1);
+      end
+    end
+    $display(
+        "fec feed cases %0d, timed by the rule %0d, by the settle %0d, longest release delay %0d cycles, cancelled in flight %0d, ranges returned %0d",
+        fec_feed_checked, fec_feed_timed, fec_feed_untimed, release_delay_max, bad_in_flight,
+        returned_checked);
+    for (int o = 0; o < NUM_ORDER_PORTS; o++) begin
+      csr_read(port_addr(8'(NUM_FEED_PORTS + o), ORD_PORT_PENDING_ABORTS), value);
+      if (value != 0 || pending_expected[NUM_FEED_PORTS+o] != 0)
+        fail($sformatf("order port %0d PENDING_ABORTS %0d, model %0d", o, value,
+                       pending_expected[NUM_FEED_PORTS+o]));
+    end
+    if (fec_feed_timed == 0 || fec_feed_untimed == 0 || bad_in_flight == 0)
+      fail("a case of the fec release was not seen");
+  endtask
+
   // directed cases of the start rule and the trigger state
 
   function automatic trigger_c new_trigger(int port, bit good, longint due, bit listed = 1'b1);
@@ -2164,7 +2576,102 @@ module dzh_ord_tb;
     // the verdict of a short frame at 25G can come one cycle ahead of its TCP fields
     segment_tcp_due = cycle + 3;
     segment_verdict_due = segment_tcp_due - 1 + longint'($urandom_range(4));
-    repeat (12) @(posedge clk);
+    // a waiting good verdict, settled within a few cycles (cancelled for a bad frame), and now
+    // and then a range that starts at a frame without a segment
+    segment_waiting = wait_acks;
+    segment_settle_due = wait_acks ? segment_verdict_due + 1 + longint'($urandom_range(5)) : -1;
+    segment_first_id = segment.frame_id;
+    if (wait_acks && $urandom_range(0, 1)) segment_first_id -= 16'($urandom_range(1, 3));
+    repeat (wait_acks ? 18 : 12) @(posedge clk);
+  endtask
+
+  // Segments of one order port back to back, each with a waiting good verdict or now and then
+  // a final bad one, and one settle event for all of them. They must be applied in frame order,
+  // or not at all when the settle event cancels them.
+  dzh_tcp_rx_t  burst_tcp     [longint];
+  dzh_verdict_t burst_verdict [longint];
+  dzh_settle_t  burst_settle  [longint];
+  int           burst_port;
+  int           bursts_applied;
+  int           bursts_cancelled;
+
+  task automatic ack_burst(int session, int count);
+    session_c ss;
+    logic [15:0] first_id;
+    longint at;
+    longint last_verdict;
+    bit cancel;
+    bit bad[$];
+    int unsigned acks[$];
+    int windows[$];
+    ss = sessions[session];
+    burst_port = NUM_FEED_PORTS + ss.order_port;
+    first_id = 16'($urandom);
+    cancel = $urandom_range(0, 3) == 0;
+    at = cycle + 3;
+    last_verdict = at;
+    for (int k = 0; k < count; k++) begin
+      dzh_tcp_rx_t seg;
+      int unsigned outstanding;
+      outstanding = ss.snd_nxt - ss.snd_una;
+      seg = '0;
+      seg.valid = 1'b1;
+      seg.port = 3'(burst_port);
+      seg.frame_id = first_id + 16'(k);
+      seg.ip_src = ss.remote_ip;
+      seg.ip_dst = ss.local_ip;
+      seg.sport = 16'(ss.remote_port);
+      seg.dport = 16'(ss.local_port);
+      seg.seq = $urandom;
+      seg.ack = ss.snd_una + ((outstanding == 0) ? 0 : outstanding * (k + 1) / count);
+      seg.window = 16'($urandom);
+      seg.flags = 8'h10;
+      bad.push_back(k != 0 && $urandom_range(0, 4) == 0);
+      acks.push_back(seg.ack);
+      windows.push_back(int'(seg.window));
+      burst_tcp[at] = seg;
+      burst_verdict[at+1] = '{
+          valid: 1'b1,
+          good: !bad[k],
+          waiting: !bad[k],
+          reason: bad[k] ? VERDICT_FCS : VERDICT_GOOD,
+          port: 3'(burst_port),
+          frame_id: seg.frame_id,
+          length: '0
+      };
+      last_verdict = at + 1;
+      at += $urandom_range(3, 5);
+    end
+    burst_settle[last_verdict+1+$urandom_range(0, 4)] = '{
+        valid: 1'b1,
+        cancel: cancel,
+        port: 3'(burst_port),
+        first_id: first_id,
+        last_id: first_id + 16'(count - 1)
+    };
+    repeat (at - cycle + 16 + count) @(posedge clk);
+    if (cancel) begin
+      bursts_cancelled++;
+    end else begin
+      bursts_applied++;
+      foreach (acks[k]) begin
+        int unsigned acked;
+        int unsigned outstanding;
+        if (bad[k]) continue;
+        acked = acks[k] - ss.snd_una;
+        outstanding = ss.snd_nxt - ss.snd_una;
+        if (acked != 0 && acked <= outstanding) begin
+          ss.snd_una  = acks[k];
+          ss.peer_wnd = windows[k] << ss.wscale;
+        end
+      end
+    end
+    if (u_risk.sess_tcp[session].snd_una != ss.snd_una)
+      fail($sformatf("session %0d snd_una %h expected %h after a settled burst", session,
+                     u_risk.sess_tcp[session].snd_una, ss.snd_una));
+    if (u_risk.sess_tcp[session].peer_wnd != ss.peer_wnd)
+      fail($sformatf("session %0d peer_wnd %h expected %h after a settled burst", session,
+                     u_risk.sess_tcp[session].peer_wnd, ss.peer_wnd));
   endtask
 
   task automatic ack_test();
@@ -2200,6 +2707,12 @@ module dzh_ord_tb;
       if (u_risk.sess_tcp[s].peer_wnd != ss.peer_wnd)
         fail($sformatf(
              "session %0d peer_wnd %h expected %h", s, u_risk.sess_tcp[s].peer_wnd, ss.peer_wnd));
+    end
+    if (wait_acks) begin
+      for (int k = 0; k < 40; k++) ack_burst($urandom_range(0, NUM_SESSIONS - 1), $urandom_range(2, 12));
+      $display("settled bursts of segments applied %0d, cancelled %0d", bursts_applied,
+               bursts_cancelled);
+      if (bursts_applied == 0 || bursts_cancelled == 0) fail("a kind of segment burst was not seen");
     end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       send_segment(s, (s % 2) ? 8'h04 : 8'h11, sessions[s].snd_una, 100, 1'b1);
@@ -2657,6 +3170,8 @@ module dzh_ord_tb;
     line_pattern = 1'b1;
     commit_model = 1'b0;
     for (int p = 0; p < NUM_FEED_PORTS; p++) rx_active[p] = 1'b0;
+    for (int p = 0; p < NUM_FEED_PORTS; p++) rx_fec[p] = 1'b0;
+    fec_spacing = 1;
     for (int p = 0; p < NUM_PORTS; p++) port_25g[p] = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) port_fec[p] = 1'b0;
     if (HAS_25G && $test$plusargs("rate25")) begin
@@ -2677,6 +3192,12 @@ module dzh_ord_tb;
     discard_rate = 0;
     tail_rate = 0;
     queue_line = 1'b0;
+    waiting_rate = 0;
+    settle_rate = 0;
+    cancel_rate = 0;
+    wait_acks = 1'b0;
+    segment_waiting = 1'b0;
+    segment_settle_due = -1;
     case (test_name)
       "basic": begin
         order_count = 200;
@@ -2752,13 +3273,35 @@ module dzh_ord_tb;
         bad_rate = 0;
         do_acks = 1'b1;
       end
+      "settle": begin
+        order_count = 1500;
+        host_count = 100;
+        order_rate = 15;
+        abort_rate = 10;
+        abortable_rate = 50;
+        bad_rate = 20;
+        verdict_delay = 60;
+        waiting_rate = 60;
+        settle_rate = 4;
+        cancel_rate = 35;
+      end
+      "ack_settle": begin
+        order_count = 100;
+        order_rate = 5;
+        bad_rate = 0;
+        waiting_rate = 60;
+        settle_rate = 4;
+        do_acks = 1'b1;
+        wait_acks = 1'b1;
+      end
       "reset": begin
         order_count = 400;
         host_count = 100;
         order_rate = 15;
         do_reset = 1'b1;
       end
-      "release", "release_abort", "release_mode", "release_fec", "release_fec_abort": begin
+      "release", "release_abort", "release_mode", "release_fec", "release_fec_abort",
+          "settle_fec_release": begin
         order_count  = 0;
         line_pattern = 1'b1;
       end
@@ -2877,6 +3420,8 @@ module dzh_ord_tb;
       release_fec_abort_test();
     end else if (test_name == "release_mode") begin
       release_mode_test();
+    end else if (test_name == "settle_fec_release") begin
+      settle_fec_release_test();
     end else if (test_name == "pipeline") begin
       pipeline_test();
     end else if (test_name == "verdicts") begin

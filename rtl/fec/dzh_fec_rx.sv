@@ -1,6 +1,7 @@
 module dzh_fec_rx
   import dzh_pcs_rx_pkg::*;
   import dzh_fec_pkg::*;
+  import dzh_pkg::CW_LEFT_W;
 (
     input  logic                                       rx_clk,
     input  logic                                       rx_rst,
@@ -18,6 +19,11 @@ module dzh_fec_rx
     output logic       [  WORD_LANES-1:0]              lane_bad,
     output logic       [WORD_HEADERS-1:0]              header_valid,
     output logic       [WORD_HEADERS-1:0]              header_bad,
+    output logic       [  WORD_LANES-1:0][CW_LEFT_W-1:0] lane_block,
+    output logic       [   CW_LEFT_W-1:0]              word_left,
+    output logic                                       word_marker,
+    output logic                                       cw_check,
+    output logic                                       cw_bad,
     output logic                                       align_lock,
     output logic                                       hi_ser,
     output fec_event_t                                 events
@@ -239,7 +245,10 @@ module dzh_fec_rx
       .lane_control    (lane_control),
       .lane_bad        (lane_bad),
       .header_valid    (header_valid),
-      .header_bad      (header_bad)
+      .header_bad      (header_bad),
+      .lane_block      (lane_block),
+      .word_left       (word_left),
+      .word_marker     (word_marker)
   );
 
   // syndrome and decoder
@@ -269,6 +278,16 @@ module dzh_fec_rx
   );
 
   assign counted = done && align_lock;
+
+  // syndrome result, three words behind the codeword's last word at the lane outputs
+  always_ff @(posedge rx_clk) begin
+    if (rx_rst) begin
+      cw_check <= 1'b0;
+    end else begin
+      cw_check <= done;
+    end
+    cw_bad <= syndrome != '0;
+  end
 
   always_ff @(posedge rx_clk) begin
     request_syndrome <= syndrome;

@@ -1,6 +1,7 @@
 module dzh_fec_rx_lanes
   import dzh_pcs_rx_pkg::*;
   import dzh_fec_pkg::*;
+  import dzh_pkg::CW_LEFT_W;
 #(
     parameter int OFFSET_W = 9
 ) (
@@ -18,12 +19,17 @@ module dzh_fec_rx_lanes
     output logic [  WORD_LANES-1:0]              lane_control,
     output logic [  WORD_LANES-1:0]              lane_bad,
     output logic [WORD_HEADERS-1:0]              header_valid,
-    output logic [WORD_HEADERS-1:0]              header_bad
+    output logic [WORD_HEADERS-1:0]              header_bad,
+    output logic [  WORD_LANES-1:0][CW_LEFT_W-1:0] lane_block,
+    output logic [   CW_LEFT_W-1:0]              word_left,
+    output logic                                 word_marker
 );
 
   localparam int END_W = 7;
   localparam int SIGNED_W = 11;
   localparam int BLOCK_INDEX_W = 6;
+  localparam int WORD_COUNT_W = $clog2(CW_WORDS);
+  localparam int BLOCK_REGION_W = CW_LEFT_W - 2;
 
   typedef struct packed {
     logic       bytes;
@@ -103,6 +109,15 @@ module dzh_fec_rx_lanes
   logic [WORD_LANES-1:0] control_next;
   logic [WORD_LANES-1:0] type_next;
   logic [WORD_LANES-1:0] bad_next;
+  logic [WORD_LANES-1:0][CW_LEFT_W-1:0] block_next;
+  logic [BLOCK_REGION_W-1:0] region_a;
+  logic [BLOCK_REGION_W-1:0] region_b;
+
+  // 64B/66B block of each lane within its codeword, counted from the first block after the marker
+  always_comb begin
+    region_a = BLOCK_REGION_W'(region) - BLOCK_REGION_W'(codeword == '0);
+    region_b = last ? '0 : BLOCK_REGION_W'(region) + 1'b1 - BLOCK_REGION_W'(codeword == '0);
+  end
 
   always_comb begin
     logic [BLOCK_INDEX_W-1:0] k_data;
@@ -151,10 +166,12 @@ module dzh_fec_rx_lanes
         k = k_first + BLOCK_INDEX_W'(lane);
         kind = kind_q;
         pos_next[lane] = END_W'(pos_a);
+        block_next[lane] = {region_a, k[4:3]};
       end else begin
         k = BLOCK_INDEX_W'(k_b);
         kind = kind_b;
         pos_next[lane] = END_W'(pos_b);
+        block_next[lane] = {region_b, k[4:3]};
       end
       valid_next[lane]   = known && (use_a || use_b);
       index_next[lane]   = k[2:0];
@@ -191,8 +208,32 @@ module dzh_fec_rx_lanes
     end
   end
 
+  // RX word within its codeword, a word belonging to the codeword that holds its last bit
+  // The search match lands three words after the word that holds codeword bit 0.
+  logic [WORD_COUNT_W-1:0] word_count;
+  logic word_next;
+  logic word_marker_next;
+
+  assign word_next = last && rest < (OFFSET_W + 1)'(WORD_W);
+  assign word_marker_next = word_next ? next_codeword == '0 : codeword == '0;
+
+  always_ff @(posedge rx_clk) begin
+    if (rx_rst) begin
+      word_count <= '0;
+    end else if (load) begin
+      word_count <= WORD_COUNT_W'(3);
+    end else if (word_count == WORD_COUNT_W'(CW_WORDS - 1)) begin
+      word_count <= '0;
+    end else begin
+      word_count <= word_count + 1'b1;
+    end
+  end
+
   // select and descramble
   logic [2*WORD_W-1:0] window_q;
+  logic [WORD_LANES-1:0][CW_LEFT_W-1:0] block_q;
+  logic [CW_LEFT_W-1:0] left_q;
+  logic marker_q;
   logic [WORD_LANES-1:0] valid_q;
   logic [WORD_LANES-1:0][END_W-1:0] pos_q;
   logic [WORD_LANES-1:0][2:0] index_q;
@@ -207,6 +248,9 @@ module dzh_fec_rx_lanes
     control_q <= control_next;
     type_q    <= type_next;
     bad_q     <= bad_next;
+    block_q   <= block_next;
+    left_q    <= CW_LEFT_W'(CW_WORDS - 1) - CW_LEFT_W'(word_count);
+    marker_q  <= word_marker_next;
   end
 
   always_ff @(posedge rx_clk) begin
@@ -300,6 +344,9 @@ module dzh_fec_rx_lanes
     lane_control     <= control_q;
     lane_bad         <= bad_q;
     header_bad       <= header_bad_next;
+    lane_block       <= block_q;
+    word_left        <= left_q;
+    word_marker      <= marker_q;
   end
 
   always_ff @(posedge rx_clk) begin

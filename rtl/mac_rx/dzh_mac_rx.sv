@@ -126,8 +126,58 @@ module dzh_mac_rx
     end
   end
 
+  // codeword tracking on FEC ports
+  // owed is set from a codeword's last beat to its check, and crossed marks an open frame that
+  // had a beat in that codeword. A frame that touched a bad codeword is marked for cancel.
+  logic       fec_seen;
+  logic       cw_owed;
+  logic       crossed;
+  logic       marked;
+  logic [1:0] cw_seq;
+  logic       stream_break;
+  logic       check_here;
+  logic       bad_hit;
+  logic       marked_now;
+  logic       crossed_now;
+
+  assign stream_break = beat.valid && (beat.cut || (!beat.fec && fec_seen));
+  assign check_here = beat.valid && beat.fec && !stream_break && beat.cw_check
+      && (cw_owed || beat.cw_last);
+  assign crossed_now = cw_owed && crossed && !restart;
+  assign bad_hit = check_here && beat.cw_bad && open_now && (cw_owed ? crossed_now : 1'b1);
+  assign marked_now = (!restart && marked) || bad_hit;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fec_seen <= 1'b0;
+      cw_owed  <= 1'b0;
+      crossed  <= 1'b0;
+      marked   <= 1'b0;
+      cw_seq   <= '0;
+    end else if (stream_break) begin
+      fec_seen <= beat.fec;
+      cw_owed  <= 1'b0;
+      crossed  <= 1'b0;
+      marked   <= open_now && !closing;
+      cw_seq   <= '0;
+    end else if (beat.valid) begin
+      fec_seen <= beat.fec;
+      cw_owed  <= beat.fec && (cw_owed ^ beat.cw_last ^ check_here);
+      if (beat.fec && beat.cw_last) begin
+        crossed <= open_now && !closing;
+        cw_seq  <= cw_seq + 1'b1;
+      end else if (restart || check_here) begin
+        crossed <= 1'b0;
+      end
+      if (open_now) begin
+        marked <= marked_now && !closing;
+      end
+    end
+  end
+
   // frame beat
   dzh_frame_beat_t out_beat;
+  dzh_cw_pos_t     out_cw;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -146,7 +196,15 @@ module dzh_mac_rx
     out_beat.data <= beat.data;
   end
 
+  always_ff @(posedge clk) begin
+    out_cw.fec    <= beat.fec;
+    out_cw.marker <= beat.cw_marker;
+    out_cw.block  <= beat.cw_block;
+    out_cw.left   <= beat.cw_left;
+  end
+
   assign frame.beat = out_beat;
+  assign frame.cw   = out_cw;
 
   always_ff @(posedge clk) begin
     frame.link <= line.link;
@@ -183,6 +241,13 @@ module dzh_mac_rx
   logic [     OFS_W-1:0] close_length;
   logic [           1:0] close_tags;
   logic [FRAME_ID_W-1:0] close_id;
+  logic                  close_cancel;
+  logic                  close_fec;
+  logic [           1:0] close_seq;
+  logic                  close_crossed;
+  logic                  check_valid_q;
+  logic                  check_bad_q;
+  logic                  break_q;
 
   function automatic logic is_vlan(input logic [15:0] tpid);
     return tpid == 16'h8100 || tpid == 16'h88A8;
@@ -205,6 +270,21 @@ module dzh_mac_rx
     close_length <= length_next;
     close_tags <= is_vlan(outer_next) ? (is_vlan(inner_next) ? 2'd2 : 2'd1) : 2'd0;
     close_id <= id_now;
+    close_cancel <= marked_now;
+    close_fec <= beat.fec && !stream_break;
+    close_seq <= cw_seq;
+    close_crossed <= crossed_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      check_valid_q <= 1'b0;
+      break_q       <= 1'b0;
+    end else begin
+      check_valid_q <= check_here;
+      break_q       <= stream_break;
+    end
+    check_bad_q <= beat.cw_bad;
   end
 
   // crc stage 2: advance the running crc by the byte count
@@ -258,29 +338,225 @@ module dzh_mac_rx
     end
   end
 
+  // own checks first, then a bad codeword that the frame touched
+  dzh_verdict_e final_reason;
   dzh_verdict_t verdict;
+  logic         verdict_crossed;
+  logic [1:0]   verdict_seq;
+  logic         verdict_check;
+  logic         verdict_check_bad;
+  logic         verdict_break;
+
+  assign final_reason = (reason == VERDICT_GOOD && close_cancel) ? VERDICT_CANCEL : reason;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       verdict.valid <= 1'b0;
+      verdict_check <= 1'b0;
+      verdict_break <= 1'b0;
     end else begin
       verdict.valid <= close_valid;
+      verdict_check <= check_valid_q;
+      verdict_break <= break_q;
     end
-    verdict.good <= reason == VERDICT_GOOD;
-    verdict.waiting <= 1'b0;
-    verdict.reason <= reason;
+    verdict.good <= final_reason == VERDICT_GOOD;
+    verdict.waiting <= final_reason == VERDICT_GOOD && close_fec;
+    verdict.reason <= final_reason;
     verdict.port <= PORT_W'(PORT);
     verdict.frame_id <= close_id;
     verdict.length <= close_length;
+    verdict_crossed <= close_crossed;
+    verdict_seq <= close_seq;
+    verdict_check_bad <= check_bad_q;
   end
 
   assign frame.verdict = verdict;
-  assign frame.settle  = '0;
-  assign frame.cw      = '0;
+
+  // waiting frames, in two groups by the codeword of their terminate
+  // Group a waits for the next check and group b for the one after it. The first frame of group
+  // b can also have touched the codeword of group a, and a bad check cancels it with group a.
+  localparam int GROUP_W = 6;
+
+  logic                  a_valid;
+  logic [FRAME_ID_W-1:0] a_first;
+  logic [FRAME_ID_W-1:0] a_last;
+  logic [   GROUP_W-1:0] a_count;
+  logic                  b_valid;
+  logic                  b_crossed;
+  logic                  b_second_valid;
+  logic [FRAME_ID_W-1:0] b_first;
+  logic [FRAME_ID_W-1:0] b_second;
+  logic [FRAME_ID_W-1:0] b_last;
+  logic [   GROUP_W-1:0] b_count;
+  logic [           1:0] check_seq;
+
+  logic                  a_valid_next;
+  logic [FRAME_ID_W-1:0] a_first_next;
+  logic [FRAME_ID_W-1:0] a_last_next;
+  logic [   GROUP_W-1:0] a_count_next;
+  logic                  b_valid_next;
+  logic                  b_crossed_next;
+  logic                  b_second_valid_next;
+  logic [FRAME_ID_W-1:0] b_first_next;
+  logic [FRAME_ID_W-1:0] b_second_next;
+  logic [FRAME_ID_W-1:0] b_last_next;
+  logic [   GROUP_W-1:0] b_count_next;
+  logic [           1:0] check_seq_next;
+  dzh_settle_t           settle_next;
+  logic [   GROUP_W-1:0] settled_next;
+  dzh_settle_t           settle;
+  logic [   GROUP_W-1:0] settled;
+
+  always_comb begin
+    logic                  ga_valid;
+    logic [FRAME_ID_W-1:0] ga_first;
+    logic [FRAME_ID_W-1:0] ga_last;
+    logic [   GROUP_W-1:0] ga_count;
+    logic                  gb_valid;
+    logic                  gb_crossed;
+    logic                  gb_second_valid;
+    logic [FRAME_ID_W-1:0] gb_first;
+    logic [FRAME_ID_W-1:0] gb_second;
+    logic [FRAME_ID_W-1:0] gb_last;
+    logic [   GROUP_W-1:0] gb_count;
+    logic                  take_b;
+
+    // this cycle's verdict joins its group
+    ga_valid        = a_valid;
+    ga_first        = a_first;
+    ga_last         = a_last;
+    ga_count        = a_count;
+    gb_valid        = b_valid;
+    gb_crossed      = b_crossed;
+    gb_second_valid = b_second_valid;
+    gb_first        = b_first;
+    gb_second       = b_second;
+    gb_last         = b_last;
+    gb_count        = b_count;
+    if (verdict.valid && verdict.waiting) begin
+      if (verdict_seq == check_seq) begin
+        if (!ga_valid) begin
+          ga_first = verdict.frame_id;
+        end
+        ga_valid = 1'b1;
+        ga_last  = verdict.frame_id;
+        ga_count = ga_count + 1'b1;
+      end else begin
+        if (!gb_valid) begin
+          gb_first   = verdict.frame_id;
+          gb_crossed = verdict_crossed;
+        end else if (!gb_second_valid) begin
+          gb_second_valid = 1'b1;
+          gb_second       = verdict.frame_id;
+        end
+        gb_valid = 1'b1;
+        gb_last  = verdict.frame_id;
+        gb_count = gb_count + 1'b1;
+      end
+    end
+
+    // settle event
+    take_b = verdict_check_bad && gb_valid && gb_crossed;
+    settle_next = '0;
+    settle_next.port = PORT_W'(PORT);
+    settle_next.first_id = ga_valid ? ga_first : gb_first;
+    settled_next = '0;
+    a_valid_next = ga_valid;
+    a_first_next = ga_first;
+    a_last_next = ga_last;
+    a_count_next = ga_count;
+    b_valid_next = gb_valid;
+    b_crossed_next = gb_crossed;
+    b_second_valid_next = gb_second_valid;
+    b_first_next = gb_first;
+    b_second_next = gb_second;
+    b_last_next = gb_last;
+    b_count_next = gb_count;
+    check_seq_next = check_seq;
+    if (verdict_break) begin
+      settle_next.valid = ga_valid || gb_valid;
+      settle_next.cancel = 1'b1;
+      settle_next.last_id = gb_valid ? gb_last : ga_last;
+      settled_next = ga_count + gb_count;
+      a_valid_next = 1'b0;
+      a_count_next = '0;
+      b_valid_next = 1'b0;
+      b_second_valid_next = 1'b0;
+      b_count_next = '0;
+      check_seq_next = '0;
+    end else if (verdict_check) begin
+      settle_next.valid = ga_valid || take_b;
+      settle_next.cancel = verdict_check_bad;
+      settle_next.last_id = take_b ? gb_first : ga_last;
+      settled_next = ga_count + GROUP_W'(take_b);
+      if (take_b) begin
+        a_valid_next = gb_second_valid;
+        a_first_next = gb_second;
+        a_count_next = gb_count - 1'b1;
+      end else begin
+        a_valid_next = gb_valid;
+        a_first_next = gb_first;
+        a_count_next = gb_count;
+      end
+      a_last_next = gb_last;
+      b_valid_next = 1'b0;
+      b_second_valid_next = 1'b0;
+      b_count_next = '0;
+      check_seq_next = check_seq + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      a_valid        <= 1'b0;
+      a_count        <= '0;
+      b_valid        <= 1'b0;
+      b_second_valid <= 1'b0;
+      b_count        <= '0;
+      check_seq      <= '0;
+      settle.valid   <= 1'b0;
+    end else begin
+      a_valid        <= a_valid_next;
+      a_count        <= a_count_next;
+      b_valid        <= b_valid_next;
+      b_second_valid <= b_second_valid_next;
+      b_count        <= b_count_next;
+      check_seq      <= check_seq_next;
+      settle.valid   <= settle_next.valid;
+    end
+    a_first        <= a_first_next;
+    a_last         <= a_last_next;
+    b_crossed      <= b_crossed_next;
+    b_first        <= b_first_next;
+    b_second       <= b_second_next;
+    b_last         <= b_last_next;
+    settle.cancel  <= settle_next.cancel;
+    settle.port    <= settle_next.port;
+    settle.first_id <= settle_next.first_id;
+    settle.last_id <= settle_next.last_id;
+    settled        <= settled_next;
+  end
+
+  assign frame.settle = settle;
 
   // registers
   localparam logic [15:0] ADDR_MAX_LEN = port_addr(8'(PORT), MAC_RX_MAX_LEN);
+  localparam logic [15:0] ADDR_CANCELLED = fec_port_addr(8'(PORT), FEC_CANCELLED);
   localparam int COUNTERS = 7;
+
+  logic [31:0] cancelled;
+  logic [GROUP_W:0] cancel_step;
+
+  assign cancel_step = (GROUP_W + 1)'(verdict.valid && verdict.reason == VERDICT_CANCEL)
+      + (GROUP_W + 1)'(settle.valid && settle.cancel ? settled : '0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cancelled <= '0;
+    end else begin
+      cancelled <= cancelled + 32'(cancel_step);
+    end
+  end
 
   logic [COUNTERS-1:0][31:0] counters;
   logic [  CSR_AW-1:0]       read_addr;
@@ -295,7 +571,7 @@ module dzh_mac_rx
       if (csr.req.valid && csr.req.write && csr.req.addr == ADDR_MAX_LEN) begin
         max_len <= csr.req.wdata[MAC_RX_MAX_LEN_BYTES_LSB+:OFS_W];
       end
-      if (verdict.valid) begin
+      if (verdict.valid && verdict.reason != VERDICT_CANCEL) begin
         counters[verdict.reason] <= counters[verdict.reason] + 32'd1;
       end
     end
@@ -316,6 +592,8 @@ module dzh_mac_rx
     read_value = '0;
     if (read_addr == ADDR_MAX_LEN) begin
       read_value = 32'(max_len);
+    end else if (read_addr == ADDR_CANCELLED) begin
+      read_value = cancelled;
     end else if (read_offset < 16'h20 && read_offset[1:0] == 2'b00) begin
       read_value = counters[read_offset[4:2]-3'd1];
     end

@@ -70,6 +70,12 @@ module dzh_pcs_rx
   logic           [  WORD_LANES-1:0]              fec_bad;
   logic           [WORD_HEADERS-1:0]              fec_header_valid;
   logic           [WORD_HEADERS-1:0]              fec_header_bad;
+  logic           [  WORD_LANES-1:0][CW_LEFT_W-1:0] fec_block;
+  logic           [   CW_LEFT_W-1:0]              fec_left;
+  logic                                           fec_marker;
+  logic                                           fec_cw_check;
+  logic                                           fec_cw_bad;
+  logic                                           fec_lock;
   logic                                           align_lock;
   logic                                           hi_ser;
   fec_event_t                                     fec_events;
@@ -238,6 +244,11 @@ module dzh_pcs_rx
           .lane_bad        (fec_bad),
           .header_valid    (fec_header_valid),
           .header_bad      (fec_header_bad),
+          .lane_block      (fec_block),
+          .word_left       (fec_left),
+          .word_marker     (fec_marker),
+          .cw_check        (fec_cw_check),
+          .cw_bad          (fec_cw_bad),
           .align_lock      (align_lock),
           .hi_ser          (hi_ser),
           .events          (fec_events)
@@ -253,6 +264,11 @@ module dzh_pcs_rx
       assign fec_bad          = '0;
       assign fec_header_valid = '0;
       assign fec_header_bad   = '0;
+      assign fec_block        = '0;
+      assign fec_left         = '0;
+      assign fec_marker       = 1'b0;
+      assign fec_cw_check     = 1'b0;
+      assign fec_cw_bad       = 1'b0;
       assign align_lock       = 1'b0;
       assign hi_ser           = 1'b0;
       assign fec_events       = '0;
@@ -296,6 +312,8 @@ module dzh_pcs_rx
     end
   end
 
+  assign fec_lock = fec_mode && link_lock;
+
   dzh_pcs_rx_fault u_fault (
       .rx_clk      (rx_clk),
       .rx_rst      (rx_rst),
@@ -324,6 +342,12 @@ module dzh_pcs_rx
       .hi_ber          (link_hi),
       .lock_lost       (link_lost),
       .fec_event       (fec_events),
+      .fec_lock        (fec_lock),
+      .lane_block      (fec_block),
+      .word_left       (fec_left),
+      .word_marker     (fec_marker),
+      .cw_check        (fec_cw_check),
+      .cw_bad          (fec_cw_bad),
       .active          (write_open),
       .fill            (fill),
       .write           (write),

@@ -95,6 +95,59 @@ module dzh_pcs_rx_chk
   a_error_inside_frame :
   assert property (@(posedge clk) disable iff (rst) beat.valid && beat.error |-> open || beat.start);
 
+  // codeword marks, one check per last word in order and within 6 cycles of it
+  localparam int CHECK_CYCLES = 6;
+
+  logic       stream_break;
+  logic [1:0] checks_owed;
+  logic [2:0] check_age;
+
+  assign stream_break = beat.valid && (beat.cut || !beat.fec);
+
+  always_ff @(posedge clk) begin
+    if (rst || stream_break) begin
+      checks_owed <= '0;
+      check_age   <= '0;
+    end else begin
+      if (beat.valid) begin
+        checks_owed <= checks_owed + 2'(beat.cw_last) - 2'(beat.cw_check);
+      end
+      if (beat.valid && beat.cw_last) begin
+        check_age <= 3'd1;
+      end else if (check_age != 3'd7) begin
+        check_age <= check_age + 3'd1;
+      end
+    end
+  end
+
+  a_marks_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      !beat.valid |-> !beat.cw_last && !beat.cw_check && !beat.cw_bad);
+
+  a_marks_fec :
+  assert property (@(posedge clk) disable iff (rst)
+      beat.valid && (beat.cw_last || beat.cw_check) |-> beat.fec && !beat.cut);
+
+  a_bad_with_check :
+  assert property (@(posedge clk) disable iff (rst) beat.valid && beat.cw_bad |-> beat.cw_check);
+
+  a_left_last :
+  assert property (@(posedge clk) disable iff (rst)
+      beat.valid && beat.cw_last |-> beat.cw_left == '0);
+
+  a_check_owed :
+  assert property (@(posedge clk) disable iff (rst)
+      beat.valid && beat.cw_check |-> checks_owed != '0 || beat.cw_last);
+
+  a_check_before_next_last :
+  assert property (@(posedge clk) disable iff (rst)
+      beat.valid && beat.cw_last && !stream_break |-> checks_owed == '0 || beat.cw_check);
+
+  a_check_in_time :
+  assert property (@(posedge clk) disable iff (rst)
+      checks_owed != '0 && check_age >= 3'(CHECK_CYCLES) |->
+      beat.valid && (beat.cw_check || stream_break));
+
   // pointer distance and synchronizer delay, as proven on the formal model
   logic [FIFO_PW-1:0] held;
   logic [FIFO_PW-1:0] seen;

@@ -1,5 +1,6 @@
 module dzh_pcs_rx_decode
   import dzh_pcs_rx_pkg::*;
+  import dzh_pkg::CW_LEFT_W;
 (
     input  logic                                     rx_clk,
     input  logic                                     rx_rst,
@@ -13,6 +14,12 @@ module dzh_pcs_rx_decode
     input  logic                                     hi_ber,
     input  logic                                     lock_lost,
     input  fec_event_t                               fec_event,
+    input  logic                                     fec_lock,
+    input  logic       [WORD_LANES-1:0][CW_LEFT_W-1:0] lane_block,
+    input  logic       [ CW_LEFT_W-1:0]              word_left,
+    input  logic                                     word_marker,
+    input  logic                                     cw_check,
+    input  logic                                     cw_bad,
     input  logic                                     active,
     input  logic       [   FIFO_PW-1:0]              fill,
     output logic                                     write,
@@ -39,6 +46,14 @@ module dzh_pcs_rx_decode
   logic                               idle;
   logic                               full;
 
+  // codeword stream
+  logic                               fec_open;
+  logic                               owed;
+  logic                               lost_pending;
+  logic [ CW_LEFT_W-1:0]              block_pos;
+  logic                               fec_on;
+  cw_mark_t                           mark;
+
   function automatic logic valid_type(logic [7:0] value);
     case (value)
       TYPE_C8, TYPE_C4_O4, TYPE_C4_S4, TYPE_O0_S4, TYPE_O0_O4, TYPE_S0, TYPE_O0_C4: return 1'b1;
@@ -62,7 +77,10 @@ module dzh_pcs_rx_decode
     endcase
   endfunction
 
-  assign forward = block_lock && !hi_ber;
+  // A dropped entry breaks the codeword stream, so bytes and marks stop until the break is
+  // written, and the reader can tell dzh_mac_rx.
+  assign fec_on  = fec_lock && !lost_pending;
+  assign forward = block_lock && !hi_ber && !(fec_lock && lost_pending);
 
   // block type of each lane
   always_comb begin
@@ -206,12 +224,52 @@ module dzh_pcs_rx_decode
     entry.lock_lost = lock_lost;
     entry.deleted   = pending_deleted;
     entry.fec       = fec_event;
+    entry.cw        = mark;
+  end
+
+  // codeword marks, where a check is passed on only for a codeword whose last word went out
+  // after the last cut
+  always_comb begin
+    logic head_seen;
+    logic word_seen;
+    mark = '0;
+    mark.head_block = block_pos;
+    mark.block = block_pos;
+    head_seen = 1'b0;
+    word_seen = 1'b0;
+    for (int k = 0; k < WORD_LANES; k++) begin
+      if (emit[k] && !after_start[k]) begin
+        mark.head_block = lane_block[k];
+        head_seen = 1'b1;
+      end else if (lane_valid[k] && !after_start[k] && !head_seen) begin
+        mark.head_block = lane_block[k];
+      end
+      if (emit[k]) begin
+        mark.block = lane_block[k];
+        word_seen  = 1'b1;
+      end else if (lane_valid[k] && !word_seen) begin
+        mark.block = lane_block[k];
+      end
+    end
+    if (fec_on) begin
+      mark.fec    = 1'b1;
+      mark.last   = word_left == '0;
+      mark.check  = cw_check && owed && !pending_cut && !(in_frame && !forward);
+      mark.bad    = cw_bad && mark.check;
+      mark.marker = word_marker;
+      mark.left   = word_left;
+    end else begin
+      mark.head_block = '0;
+      mark.block      = '0;
+      mark.lost       = fec_open || lost_pending;
+    end
   end
 
   // write decision
   always_comb begin
     idle = entry.count == '0 && !entry.head_end && !entry.head_error && !entry.head_cut
-        && !entry.tail_start && entry.errored == '0 && !entry.lock_lost && entry.fec == '0;
+        && !entry.tail_start && entry.errored == '0 && !entry.lock_lost && entry.fec == '0
+        && !mark.last && !mark.check && !mark.lost;
     full = fill >= FIFO_PW'(FIFO_DEPTH);
     write = active && !full && !(idle && fill >= FIFO_PW'(FIFO_HIGH));
   end
@@ -221,6 +279,29 @@ module dzh_pcs_rx_decode
       if (lane_valid[k] && lane_index[k] == 3'd0) begin
         block_type <= lane_data[k];
       end
+    end
+  end
+
+  always_ff @(posedge rx_clk) begin
+    for (int k = 0; k < WORD_LANES; k++) begin
+      if (lane_valid[k]) begin
+        block_pos <= lane_block[k];
+      end
+    end
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (rx_rst || !active) begin
+      fec_open     <= 1'b0;
+      owed         <= 1'b0;
+      lost_pending <= 1'b0;
+    end else if (write) begin
+      fec_open     <= mark.fec;
+      owed         <= mark.last || (owed && mark.fec && !mark.check && !entry.head_cut);
+      lost_pending <= 1'b0;
+    end else if (!idle && (fec_open || lost_pending)) begin
+      owed         <= 1'b0;
+      lost_pending <= 1'b1;
     end
   end
 

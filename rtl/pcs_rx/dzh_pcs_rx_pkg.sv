@@ -87,6 +87,22 @@ package dzh_pcs_rx_pkg;
     logic       marker_error;
   } fec_event_t;
 
+  // codeword marks of one RX word in FEC mode
+  //   lost is set on the first entry after the codeword stream broke (alignment
+  //   lost, a restart or a dropped entry), so the reader sends a beat without
+  //   fec. head_block is the block position of the head part of a split word.
+  typedef struct packed {
+    logic                 fec;
+    logic                 last;
+    logic                 check;
+    logic                 bad;
+    logic                 lost;
+    logic                 marker;
+    logic [CW_LEFT_W-1:0] head_block;
+    logic [CW_LEFT_W-1:0] block;
+    logic [CW_LEFT_W-1:0] left;
+  } cw_mark_t;
+
   // one FIFO entry per RX word, whose head holds bytes of the frame in
   // progress and whose tail holds those of a frame that starts in the word
   typedef struct packed {
@@ -102,6 +118,7 @@ package dzh_pcs_rx_pkg;
     logic                       lock_lost;
     logic [3:0]                 deleted;
     fec_event_t                 fec;
+    cw_mark_t                   cw;
     logic [WORD_LANES-1:0][7:0] data;
   } entry_t;
 

@@ -58,6 +58,8 @@ package dzh_regs_pkg;
   localparam logic [31:0] FEC_ALIGN_LOSSES_RESET = 32'h00000000;
   localparam logic [15:0] FEC_MARKER_ERRORS = 16'h0024;
   localparam logic [31:0] FEC_MARKER_ERRORS_RESET = 32'h00000000;
+  localparam logic [15:0] FEC_CANCELLED = 16'h0028;
+  localparam logic [31:0] FEC_CANCELLED_RESET = 32'h00000000;
 
   // feed
   localparam logic [15:0] FEED_BLOCK = 16'h0000;
@@ -478,6 +480,16 @@ package dzh_regs_pkg;
   localparam int TS_CMD_ADJUST_W = 1;
   localparam logic [15:0] TS_RX_CORR = 16'h0124;
   localparam logic [31:0] TS_RX_CORR_RESET = 32'h00000000;
+
+  // frame_verdict codes, equal to dzh_verdict_e
+  localparam logic [3:0] FRAME_VERDICT_GOOD = 4'd0;
+  localparam logic [3:0] FRAME_VERDICT_FCS = 4'd1;
+  localparam logic [3:0] FRAME_VERDICT_RUNT = 4'd2;
+  localparam logic [3:0] FRAME_VERDICT_OVERSIZE = 4'd3;
+  localparam logic [3:0] FRAME_VERDICT_PREAMBLE = 4'd4;
+  localparam logic [3:0] FRAME_VERDICT_ERROR = 4'd5;
+  localparam logic [3:0] FRAME_VERDICT_CUT = 4'd6;
+  localparam logic [3:0] FRAME_VERDICT_CANCEL = 4'd7;
 
   // reject codes, equal to dzh_reject_e
   localparam logic [4:0] REJECT_NONE = 5'd0;

@@ -171,7 +171,8 @@ bytes, so they need no crossing of their own.
      - With ``cw_check``, the syndrome is nonzero.
 
 The ``cw_check`` beat of a codeword comes at most 6 cycles after its ``cw_last`` beat at the
-input of dzh_mac_rx.
+input of dzh_mac_rx. dzh_pcs_rx writes the check into the FIFO entry of the third RX word after
+the codeword's last word, so it follows ``cw_last`` through the FIFO by three entries.
 
 A frame touches a codeword when one of its bytes, its start or its terminate is in a beat of that
 codeword. The codeword of a frame's terminate is its last codeword, and for a frame whose FCS
@@ -182,14 +183,20 @@ its reason as without FEC, and that verdict is final. A frame that passes them g
 if an earlier codeword that it touched was found bad, and otherwise a good verdict with
 ``waiting`` set. A waiting verdict is settled by exactly one later settle event of its port.
 When the ``cw_check`` of a codeword arrives, one settle event covers every frame of the port whose
-waiting verdict has been given and is not yet settled. Its range runs from the oldest to the
-newest of these frame ids, and frames inside the range that have a final verdict are left as they
-are. ``cancel`` is set when the syndrome was nonzero. The settle event is valid for one cycle on
-``frame.settle``, exactly 3 cycles after the ``cw_check`` beat, which is at least one cycle after
-the last verdict it covers. A codeword that no waiting frame ended in gives no settle event. A cut closes the frame in progress with VERDICT_CUT as without FEC, and a settle event with
-``cancel`` set then covers every waiting frame of the port, so no waiting verdict survives loss
-of alignment, ``rx_rst``, a mode change or a FIFO overflow. ``core_rst`` drops every waiting
-verdict.
+waiting verdict has been given, that is not yet settled and whose terminate lies in that codeword
+or an earlier one. With a nonzero syndrome it also covers a waiting frame whose terminate lies in
+the next codeword and which touched the checked one, because a frame can close before the check
+of the codeword before its last. Its range runs from the oldest to the newest of these frame ids,
+and frames inside the range that have a final verdict are left as they are. ``cancel`` is set
+when the syndrome was nonzero. The settle event is valid for one cycle on ``frame.settle``,
+exactly 3 cycles after the ``cw_check`` beat, which is at least one cycle after the last verdict
+it covers. A check that covers no waiting frame gives no settle event. A cut closes the frame in
+progress with VERDICT_CUT as without FEC, and a settle event with ``cancel`` set then covers every
+waiting frame of the port, so no waiting verdict survives loss of alignment, ``rx_rst``, a mode
+change or a FIFO overflow. When no frame is in progress, dzh_pcs_rx marks these events with a
+line beat that has ``fec`` clear after beats with ``fec`` set, and dzh_mac_rx takes it as the cut
+of the codeword stream. That settle event also comes exactly 3 cycles after the beat.
+``core_rst`` drops every waiting verdict.
 
 Each consumer of verdicts (the packet records of dzh_feed, the verdict table and the pending
 orders of dzh_ord and the slow path of dzh_host) treats a waiting good verdict as no verdict yet,

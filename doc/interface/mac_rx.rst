@@ -31,6 +31,12 @@ Ports
    * - ``frame.link``
      - out
      - ``line.link`` delayed by one register, so it stays aligned with the beats.
+   * - ``frame.settle``
+     - out
+     - Settle event (``dzh_settle_t``) of waiting verdicts, registered, valid for one cycle.
+   * - ``frame.cw``
+     - out
+     - Codeword position (``dzh_cw_pos_t``) of each frame beat, registered with it.
    * - ``csr``
      - target
      - Register bus, target index CSR_T_MAC_RX + PORT.
@@ -93,11 +99,45 @@ apply, the first one in the table is given.
      - ``length`` is above MAX_LEN plus 4 bytes for each VLAN tag.
    * - VERDICT_FCS
      - The last four bytes are not the CRC-32 of the bytes before them (IEEE 802.3 clause 3.2.9).
+   * - VERDICT_CANCEL
+     - On an FEC port, a codeword that the frame touched was found bad no later than the closing
+       line beat.
    * - VERDICT_GOOD
-     - None of the above.
+     - None of the above. On an FEC port ``waiting`` is also set.
 
 A frame has one VLAN tag when the bytes at offsets 12 and 13 are 0x8100 or 0x88A8, and two tags
 when the bytes at offsets 16 and 17 are also 0x8100 or 0x88A8.
+
+RS-FEC ports
+^^^^^^^^^^^^
+
+The codeword marks of the line beats (RS-FEC links, Cancel and settle) place every beat in a
+codeword: the beats up to and including the one with ``cw_last`` belong to one codeword and the
+beats after it to the next. ``cw_check`` refers to the oldest codeword whose ``cw_last`` has
+passed, or to the beat's own codeword when it shares the beat with ``cw_last`` and no older check
+is owed. A ``cw_check`` with no such codeword is ignored.
+
+A frame touches the codewords from that of its starting beat to that of its closing beat. A
+frame that is open at a check with ``cw_bad`` of a codeword it touched, including one that closes
+in that beat, is marked and gets VERDICT_CANCEL if its own checks pass. Every other good frame
+whose closing beat has ``fec`` set gets a good verdict with ``waiting`` set.
+
+Waiting frames are kept in two groups: those that closed in the codeword of the next check, and
+those that closed in the codeword after it. The check of a codeword settles the first group. When
+the check has ``cw_bad``, the settle event has ``cancel`` set and also covers the oldest frame of
+the second group if that frame had a beat in the checked codeword, and the rest of the second
+group waits for the next check. The range of the event runs from the oldest to the newest frame
+it covers. A check whose groups hold no waiting frame gives no event.
+
+The codeword stream breaks at a line beat with ``cut``, and at a valid line beat with ``fec``
+clear after one with ``fec`` set, which dzh_pcs_rx sends when alignment is lost, the FIFO restarts
+or an entry was dropped. A settle event with ``cancel`` set then covers every waiting frame, the
+codeword tracking starts again, and a frame still open is marked. ``core_rst`` drops every waiting
+frame without a settle event.
+
+``frame.cw`` copies ``fec``, ``cw_marker``, ``cw_block`` and ``cw_left`` of the line beat, so on a
+frame beat it gives the position of the beat's last byte. On a port without FEC it stays zero,
+no verdict is waiting and no settle event is sent.
 
 Latency
 ^^^^^^^
@@ -111,6 +151,8 @@ Latency
      - 1
    * - Closing line beat to verdict
      - 2
+   * - Line beat with ``cw_check``, ``cut`` or a break to settle event
+     - 3
 
 The CRC runs in two stages. The first stage right-aligns the frame bytes of the beat and finds
 their CRC from a zero start value. The second advances the running CRC by the number of bytes of
@@ -140,4 +182,7 @@ The registers are listed in the register map under mac_rx. Counters wrap and are
    * - MAX_LEN.BYTES
      - Longest frame without VLAN tags, 1518 after reset.
    * - GOOD, FCS, RUNT, OVERSIZE, PREAMBLE, ERROR, CUT
-     - Verdicts given with each reason.
+     - Verdicts given with each reason. Waiting verdicts count as GOOD when given.
+   * - FEC CANCELLED
+     - Verdicts VERDICT_CANCEL and waiting frames settled with ``cancel``. It is at offset 0x28 of
+       the RS-FEC block of the port, because the RX MAC block is full, and dzh_mac_rx answers it.

@@ -141,6 +141,33 @@ frame starts in an entry that carries an error or a cut of the frame before.
 
 An entry with no bytes and no marks gives a beat with ``valid`` low.
 
+Codeword marks
+^^^^^^^^^^^^^^
+
+In FEC mode every entry carries the codeword marks of its RX word, and the beat carries those of
+the entry (RS-FEC links, Cancel and settle). An RX word belongs to the codeword that holds its last
+bit, so a codeword owns 66 consecutive RX words and the word that holds the end of the parity and
+the first bits of the next codeword belongs to the next one. ``cw_left`` counts the words of the
+codeword after the entry's word. ``cw_block`` gives the block of the last byte that the beat
+carries, and of a beat without bytes the block of the last byte received before the end of its
+part of the word. ``cw_marker`` is set in every word of a codeword that begins with the marker.
+
+The syndrome result of a codeword is written into the entry of the third RX word after the
+codeword's last word, so the check passes the FIFO three entries behind ``cw_last``. An entry
+that carries ``cw_last`` or ``cw_check`` is never dropped at a fill of 6. The reader puts
+``cw_check`` on the first beat of an entry that it reads over two cycles and ``cw_last`` on the
+second, and it does not merge an entry with ``cw_last`` with a newer one, so a beat never holds
+words of two codewords. ``cw_bad`` is set only with ``cw_check``.
+
+The codeword stream breaks when alignment lock falls (also by ``rx_rst`` or a mode change), when
+an entry that carries bytes or marks is dropped, and when the FIFO restarts. A check is written
+only for a codeword whose ``cw_last`` entry was written after the last break and after the last
+``cut``, so no check of a codeword from before a cut reaches dzh_mac_rx after it. After a break
+the reader sends one beat with ``fec`` clear, which is the ``cut`` of the frame in progress or,
+outside a frame, a beat without bytes or marks. After a dropped entry in alignment lock the
+front end forwards no bytes and no marks until that beat is written, because the words in
+between are lost.
+
 Latency
 ^^^^^^^
 

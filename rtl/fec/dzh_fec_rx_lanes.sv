@@ -116,7 +116,13 @@ module dzh_fec_rx_lanes
   // 64B/66B block of each lane within its codeword, counted from the first block after the marker
   always_comb begin
     region_a = BLOCK_REGION_W'(region) - BLOCK_REGION_W'(codeword == '0);
-    region_b = last ? '0 : BLOCK_REGION_W'(region) + 1'b1 - BLOCK_REGION_W'(codeword == '0);
+    if (early) begin
+      region_b = region_a;
+    end else if (last) begin
+      region_b = '0;
+    end else begin
+      region_b = BLOCK_REGION_W'(region) + 1'b1 - BLOCK_REGION_W'(codeword == '0);
+    end
   end
 
   always_comb begin

@@ -26,6 +26,7 @@ module dzh_pcs_rx_read
   logic           tail_pending;
   logic           in_frame;
   logic           fec_seen;
+  logic           beat_valid;
   dzh_line_beat_t beat_next;
   logic           tail_pending_next;
   logic           in_frame_next;
@@ -175,6 +176,9 @@ module dzh_pcs_rx_read
     beat.data <= beat_next.data;
   end
 
+  // valid is held low through core_rst from its first cycle, before the register is reset
+  assign beat.valid = beat_valid && !rst;
+
   always_ff @(posedge clk) begin
     beat.cw_bad    <= beat_next.cw_bad;
     beat.cw_marker <= beat_next.cw_marker;
@@ -184,7 +188,7 @@ module dzh_pcs_rx_read
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      beat.valid   <= 1'b0;
+      beat_valid   <= 1'b0;
       beat.start   <= 1'b0;
       beat.term    <= 1'b0;
       beat.error   <= 1'b0;
@@ -197,7 +201,7 @@ module dzh_pcs_rx_read
       in_frame     <= 1'b0;
       fec_seen     <= 1'b0;
     end else begin
-      beat.valid   <= beat_next.valid;
+      beat_valid   <= beat_next.valid;
       beat.start   <= beat_next.start;
       beat.term    <= beat_next.term;
       beat.error   <= beat_next.error;

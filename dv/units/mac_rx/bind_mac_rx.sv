@@ -5,6 +5,7 @@ module bind_mac_rx;
       .line_beat (line.beat),
       .frame_beat(frame.beat),
       .verdict   (frame.verdict),
+      .settle    (frame.settle),
       .in_frame  (in_frame)
   );
 endmodule

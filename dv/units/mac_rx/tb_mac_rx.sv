@@ -27,6 +27,9 @@ module tb_mac_rx;
     int received;
     bit seen_first;
     bit seen_last;
+    longint first_cw;
+    longint last_cw;
+    bit marked;
   endclass
 
   logic clk = 1'b0;
@@ -51,7 +54,7 @@ module tb_mac_rx;
   int errors = 0;
   int max_len = 1518;
   int next_id = 0;
-  int reason_count[7];
+  int reason_count[8];
   frame_c open_frames[$];
   bit orphan = 0;
   frame_c by_id[int];
@@ -287,6 +290,315 @@ module tb_mac_rx;
     @(posedge clk);
   endtask
 
+  // RS-FEC port: line beats with codeword marks, driven one word per beat
+  bit fec_test = 0;
+  int word_left = 0;
+  bit word_marker = 0;
+  bit check_owed = 0;
+  int check_wait = 0;
+  int stream_breaks = 0;
+
+  function automatic void next_word();
+    if (word_left == 0) begin
+      word_left   = $urandom_range(1, 9);
+      word_marker = $urandom_range(0, 7) == 0;
+    end else begin
+      word_left--;
+    end
+  endfunction
+
+  // marks of one cycle, the check of the owed codeword at the latest on the next codeword's end
+  task automatic fec_cycle(input dzh_line_beat_t beat_in, input bit word);
+    dzh_line_beat_t beat;
+    bit own;
+    beat = beat_in;
+    own  = 1'b0;
+    if (word) begin
+      beat.fec       = 1'b1;
+      beat.cw_left   = CW_LEFT_W'(word_left);
+      beat.cw_last   = word_left == 0;
+      beat.cw_marker = word_marker;
+      beat.cw_block  = CW_LEFT_W'($urandom_range(0, word_marker ? 75 : 79));
+      if (beat.cw_last || beat.count != 0 || beat.start || beat.term || beat.cut) beat.valid = 1'b1;
+    end
+    if (check_owed && (check_wait == 0 || (word && beat.cw_last))) begin
+      beat.valid    = 1'b1;
+      beat.fec      = 1'b1;
+      beat.cw_check = 1'b1;
+      beat.cw_bad   = $urandom_range(0, 2) == 0;
+      check_owed    = 1'b0;
+    end else if (check_owed) begin
+      check_wait--;
+    end
+    if (word && beat.cw_last) begin
+      check_owed = 1'b1;
+      check_wait = $urandom_range(0, 5);
+      if (check_wait == 0 && !beat.cw_check) begin
+        beat.cw_check = 1'b1;
+        beat.cw_bad   = $urandom_range(0, 2) == 0;
+        check_owed    = 1'b0;
+      end else if (check_wait == 0) begin
+        check_wait = 1;
+      end
+    end
+    if (word) next_word();
+    line.beat <= beat;
+    @(posedge clk);
+  endtask
+
+  // a cut or a beat without fec breaks the codeword stream, whose checks then never come
+  task automatic fec_break(input bit cut);
+    dzh_line_beat_t beat;
+    beat = '0;
+    beat.valid = 1'b1;
+    beat.cut = cut;
+    for (int i = 0; i < LANES; i++) beat.data[i] = 8'($urandom);
+    line.beat <= beat;
+    @(posedge clk);
+    check_owed = 1'b0;
+    stream_breaks++;
+    line.beat <= '0;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    word_left = $urandom_range(0, 9);
+  endtask
+
+  task automatic fec_send(input kind_e kind, input int max_lanes);
+    byte unsigned bytes[$];
+    bit mark_error;
+    bit cut;
+    frame_c f;
+    int position;
+    dzh_line_beat_t beat;
+    f = make_frame(kind, bytes, mark_error, cut);
+    f.id = next_id;
+    next_id = (next_id + 1) % 65536;
+    repeat ($urandom_range(0, 3)) fec_cycle('0, $urandom_range(0, 3) != 0);
+    position = 0;
+    while (1) begin
+      int take = $urandom_range(1, max_lanes);
+      if (take > bytes.size() - position) take = bytes.size() - position;
+      beat = '0;
+      beat.valid = 1'b1;
+      beat.start = position == 0;
+      beat.count = COUNT_W'(take);
+      for (int i = 0; i < LANES; i++) beat.data[i] = (i < take) ? bytes[position+i] : 8'($urandom);
+      position += take;
+      if (position == bytes.size()) beat.error = mark_error;
+      if (position == bytes.size() && !cut && $urandom_range(0, 1) == 0) beat.term = 1'b1;
+      if (beat.start) begin
+        open_frames.push_back(f);
+        by_id[f.id] = f;
+      end
+      fec_cycle(beat, 1'b1);
+      if (beat.term) break;
+      if (position == bytes.size()) begin
+        if (cut) begin
+          fec_break(1'b1);
+        end else begin
+          beat = '0;
+          beat.valid = 1'b1;
+          beat.term = 1'b1;
+          fec_cycle(beat, 1'b1);
+        end
+        break;
+      end
+      while ($urandom_range(0, 5) == 0) fec_cycle('0, 1'b0);
+    end
+  endtask
+
+  // model of the waiting verdicts and settle events, from the sampled line beats
+  typedef struct {
+    longint cycle;
+    bit     is_break;
+    longint codeword;
+    bit     bad;
+  } settle_event_t;
+
+  typedef struct {
+    int     id;
+    longint first_cw;
+    longint last_cw;
+  } waiting_t;
+
+  longint        model_cw = 0;
+  longint        model_owed[$];
+  bit            model_fec_seen = 0;
+  frame_c        model_open = null;
+  settle_event_t model_events[$];
+  waiting_t      model_waiting[$];
+  waiting_t      model_ranges[int];
+  int            settles_good = 0;
+  int            settles_cancel = 0;
+  int            settles_break = 0;
+  int            cancel_verdicts = 0;
+  int            cancelled_model = 0;
+  int            waiting_verdicts = 0;
+  dzh_line_beat_t model_previous = '0;
+
+  function automatic bit id_in(int id, int first, int last);
+    return FRAME_ID_W'(id - first) <= FRAME_ID_W'(last - first);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      model_owed.delete();
+      model_events.delete();
+      model_waiting.delete();
+      model_open = null;
+      model_fec_seen = 0;
+    end else if (fec_test) begin
+      dzh_line_beat_t lb;
+      dzh_verdict_t v;
+      dzh_settle_t st;
+      lb = line.beat;
+      v  = frame.verdict;
+      st = frame.settle;
+
+      if ($test$plusargs("debug") && (lb.valid || v.valid || st.valid)) begin
+        $display("%0d beat v%0d s%0d t%0d c%0d fec%0d last%0d chk%0d bad%0d | verdict v%0d id %0d r%0d w%0d | settle v%0d c%0d %0d..%0d",
+                 cycle, lb.valid, lb.start, lb.term, lb.cut, lb.fec, lb.cw_last, lb.cw_check, lb.cw_bad,
+                 v.valid, v.frame_id, v.reason, v.waiting, st.valid, st.cancel, st.first_id, st.last_id);
+      end
+
+      // frame.cw follows the line beat of each frame beat
+      if (frame.beat.valid && (frame.cw.fec != model_previous.fec ||
+          frame.cw.left != model_previous.cw_left || frame.cw.block != model_previous.cw_block ||
+          frame.cw.marker != model_previous.cw_marker)) begin
+        fail("frame.cw differs from its line beat");
+      end
+      model_previous = lb;
+
+      // waiting verdicts
+      if (v.valid && v.good && !v.waiting) fail("good verdict on the FEC port not waiting");
+      if (v.valid && v.waiting) begin
+        waiting_verdicts++;
+        if (!v.good) fail("waiting verdict that is not good");
+        if (!model_ranges.exists(int'(v.frame_id))) begin
+          fail("waiting verdict of an unknown frame");
+        end else begin
+          model_waiting.push_back(model_ranges[int'(v.frame_id)]);
+          model_ranges.delete(int'(v.frame_id));
+        end
+      end
+      if (v.valid && v.reason == VERDICT_CANCEL) begin
+        cancel_verdicts++;
+        cancelled_model++;
+      end
+
+      // settle events due now
+      if (model_events.size() > 0 && model_events[0].cycle == cycle) begin
+        settle_event_t e;
+        waiting_t covered[$];
+        waiting_t rest[$];
+        e = model_events.pop_front();
+        covered.delete();
+        rest.delete();
+        foreach (model_waiting[i]) begin
+          bit take;
+          if (e.is_break) take = 1;
+          else if (e.bad) take = model_waiting[i].first_cw <= e.codeword;
+          else take = model_waiting[i].last_cw <= e.codeword;
+          if (take) covered.push_back(model_waiting[i]);
+          else rest.push_back(model_waiting[i]);
+        end
+        if (covered.size() == 0) begin
+          if (st.valid) fail("settle with no waiting frame");
+        end else if (!st.valid) begin
+          fail($sformatf("no settle for %0d waiting frames", covered.size()));
+        end else begin
+          if (st.port != PORT_W'(PORT)) fail("settle port");
+          if (st.cancel != (e.is_break || e.bad)) fail("settle cancel flag");
+          if (st.first_id != FRAME_ID_W'(covered[0].id)) fail("settle first id");
+          if (st.last_id != FRAME_ID_W'(covered[covered.size()-1].id)) fail("settle last id");
+          foreach (rest[i]) if (id_in(rest[i].id, st.first_id, st.last_id)) fail("settle range covers a frame it must not");
+          if (e.is_break) settles_break++;
+          else if (e.bad) settles_cancel++;
+          else settles_good++;
+          if (st.cancel) cancelled_model += covered.size();
+        end
+        model_waiting = rest;
+      end else if (st.valid) begin
+        fail("settle not 3 cycles after a check or a break");
+      end
+
+      // codeword of the beat, checks and breaks
+      if (lb.valid) begin
+        bit brk;
+        bit own;
+        own = 0;
+        brk = lb.cut || (!lb.fec && model_fec_seen);
+        model_fec_seen = lb.fec;
+        if (lb.start) begin
+          model_open = open_frames.size() > 0 ? open_frames[$] : null;
+          if (model_open != null) begin
+            model_open.first_cw = model_cw;
+            model_open.marked = 0;
+          end
+        end
+        if (brk) begin
+          model_owed.delete();
+          model_events.push_back('{cycle: cycle + 3, is_break: 1, codeword: 0, bad: 0});
+        end else if (lb.fec) begin
+          if (lb.cw_check) begin
+            longint q;
+            if (model_owed.size() > 0) begin
+              q = model_owed.pop_front();
+            end else begin
+              q   = model_cw;
+              own = 1;
+            end
+            model_events.push_back('{cycle: cycle + 3, is_break: 0, codeword: q, bad: lb.cw_bad});
+            if (lb.cw_bad && model_open != null && model_open.first_cw <= q) model_open.marked = 1;
+          end
+        end
+        if ((lb.term || lb.cut) && model_open != null) begin
+          model_open.last_cw = model_cw;
+          model_ranges[model_open.id % 65536] =
+              '{id: model_open.id, first_cw: model_open.first_cw, last_cw: model_cw};
+          if (model_open.marked && model_open.reason == VERDICT_GOOD && !brk) begin
+            model_open.reason = VERDICT_CANCEL;
+          end
+          model_open = null;
+        end
+        if (lb.fec && lb.cw_last && !brk) begin
+          if (!own) model_owed.push_back(model_cw);
+          model_cw++;
+        end
+      end
+    end
+  end
+
+  task automatic run_fec(input int count);
+    logic [31:0] value;
+    fec_test = 1;
+    for (int i = 0; i < count; i++) begin
+      int pick = $urandom_range(0, 21);
+      kind_e kind = (pick < 14) ? KIND_GOOD : kind_e'(pick - 13);
+      if (kind == KIND_SHORT_PREAMBLE) kind = KIND_GOOD;
+      fec_send(kind, $urandom_range(0, 1) == 0 ? 11 : 16);
+      if ($urandom_range(0, 40) == 0) fec_break(1'b0);
+    end
+
+    // two more codeword ends settle every frame
+    while (word_left != 0) fec_cycle('0, 1'b1);
+    fec_cycle('0, 1'b1);
+    while (word_left != 0) fec_cycle('0, 1'b1);
+    fec_cycle('0, 1'b1);
+    repeat (8) fec_cycle('0, 1'b0);
+    line.beat <= '0;
+    repeat (8) @(posedge clk);
+    if (model_waiting.size() != 0) fail($sformatf("%0d waiting frames never settled", model_waiting.size()));
+    if (model_events.size() != 0) fail("settle events left");
+    csr_read(CSR_T_MAC_RX + PORT, fec_port_addr(8'(PORT), FEC_CANCELLED), value);
+    if (value != 32'(cancelled_model)) fail($sformatf("CANCELLED %0d, expected %0d", value, cancelled_model));
+    $display("FEC frames: %0d waiting verdicts, %0d CANCEL verdicts, settles %0d good, %0d cancel, %0d after a break, %0d breaks, CANCELLED %0d",
+             waiting_verdicts, cancel_verdicts, settles_good, settles_cancel, settles_break, stream_breaks, value);
+    if (waiting_verdicts < 100 || cancel_verdicts < 10 || settles_good < 50 || settles_cancel < 20 || settles_break < 5) begin
+      fail("too few waiting verdicts, cancels or settles");
+    end
+    if (open_frames.size() != 0 || verdict_wait.size() != 0) fail("frames without a verdict");
+  endtask
+
   initial begin
     logic [31:0] value;
     rst = 1'b1;
@@ -296,6 +608,13 @@ module tb_mac_rx;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
+    if ($test$plusargs("fec")) begin
+      run_fec(3000);
+      errors += u_csr_monitor.differences();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
     run_mix(600, 4);
     run_mix(600, 16);
     csr_write(port_addr(8'(PORT), MAC_RX_MAX_LEN), 32'd1000);

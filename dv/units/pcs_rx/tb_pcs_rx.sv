@@ -18,6 +18,8 @@ module tb_pcs_rx;
   class frame_c;
     byte unsigned data[$];
     longint bit_end[$];
+    int block[$];
+    int match = -1;
     realtime rx_time[$];
     bit error;
     bit cut;
@@ -158,6 +160,9 @@ module tb_pcs_rx;
   longint             marker_end       [$];
   bit                 marker_bad       [$];
   longint             codeword_end     [$];
+  longint             cw_first_bit     [longint];
+  bit                 cw_model_bad     [longint];
+  bit                 cw_model_marker  [longint];
   int                 ser_weight       [$];
   int                 start_errors;
   int                 marker_base;
@@ -339,6 +344,8 @@ module tb_pcs_rx;
       offset = fec_payload_offset(all_data, first_control, slot_block[0], slot_bit[0]);
       expected[slot_frame[0]].bit_end[slot_index[0]] =
           fec_base + longint'(FEC_XBLOCK_BITS * fec_next_xblock + offset);
+      expected[slot_frame[0]].block[slot_index[0]] =
+          4 * fec_next_xblock + slot_block[0] - (fec_marker_now ? 4 : 0);
       void'(slot_frame.pop_front());
       void'(slot_index.pop_front());
       void'(slot_block.pop_front());
@@ -413,6 +420,9 @@ module tb_pcs_rx;
       end
       codeword_end.push_back(fec_base + FEC_CODEWORD_BITS - 1);
       ser_weight.push_back((found < 0) ? 8 : found);
+      cw_first_bit[fec_sent] = fec_base;
+      cw_model_bad[fec_sent] = !fec_syndrome_zero(received);
+      cw_model_marker[fec_sent] = fec_marker_now;
       // a start error waits for the next codeword that holds a start block
       if (error_start.exists(fec_sent)) begin
         if (error_start[fec_sent]) error_start[fec_sent+1] = 1'b1;
@@ -539,6 +549,7 @@ module tb_pcs_rx;
       else frame.data.push_back(8'(next_random()));
     end
     for (int i = 0; i < frame.data.size(); i++) frame.bit_end.push_back(-1);
+    for (int i = 0; i < frame.data.size(); i++) frame.block.push_back(-1);
     expected.push_back(frame);
     push_char(CH_START, -1, -1);
     for (int i = 0; i < frame.data.size(); i++) begin
@@ -583,20 +594,46 @@ module tb_pcs_rx;
   endtask
 
   // receive monitor
+  class beat_c;
+    longint cycle;
+    dzh_line_beat_t beat;
+    frame_c frame;
+    int first;
+  endclass
+
   frame_c received       [$];
   frame_c current;
   int     cuts;
   int     beats_in_reset;
   bit     rst_seen;
+  bit     mark_log;
+  beat_c  beat_log       [$];
+  longint core_cycle;
 
   initial begin
     current = null;
     cuts = 0;
     beats_in_reset = 0;
     rst_seen = 1'b1;
+    mark_log = 1'b0;
+    core_cycle = 0;
     forever begin
       @(posedge clk);
-      if (rst_seen && u_line.beat.valid) beats_in_reset++;
+      core_cycle++;
+      if (mark_log && !rst && u_line.beat.valid) begin
+        beat_c entry;
+        entry = new();
+        entry.cycle = core_cycle;
+        entry.beat = u_line.beat;
+        entry.frame = u_line.beat.start ? null : current;
+        entry.first = current == null ? 0 : current.data.size();
+        if (u_line.beat.start) entry.first = 0;
+        beat_log.push_back(entry);
+      end
+      if (rst_seen && u_line.beat.valid) begin
+        beats_in_reset++;
+        if ($test$plusargs("debug")) $display("%t beat after reset %p", $realtime, u_line.beat);
+      end
       rst_seen = rst;
       if (rst) begin
         current = null;
@@ -606,6 +643,7 @@ module tb_pcs_rx;
         if (beat.start) begin
           if (current != null) fail("start inside a frame");
           current = new();
+          if (mark_log && beat_log.size() > 0) beat_log[$].frame = current;
         end
         if (current == null) begin
           if (beat.count != 0 || beat.term || beat.cut || beat.error) begin
@@ -1723,6 +1761,7 @@ module tb_pcs_rx;
     number = expected.size();
     frame.data = original.data;
     for (int i = 0; i < frame.data.size(); i++) frame.bit_end.push_back(-1);
+    for (int i = 0; i < frame.data.size(); i++) frame.block.push_back(-1);
     expected.push_back(frame);
     push_char(CH_START, -1, -1);
     for (int i = 0; i < frame.data.size(); i++) begin
@@ -1848,6 +1887,212 @@ module tb_pcs_rx;
     csr_expect(fec_addr(PORT, FEC_ALIGN_LOSSES), 32'hffffffff, 32'd0, "ALIGN_LOSSES");
     csr_expect(fec_addr(PORT, FEC_MARKER_ERRORS), 32'hffffffff, 32'd0, "MARKER_ERRORS");
     if (u_line.link.hi_ber) fail("HI_SER with the default window");
+  endtask
+
+  // codeword marks of the line beats against the model's codeword boundaries and syndromes
+  function automatic longint codeword_of(longint bit_index);
+    longint number;
+    number = (bit_index - cw_first_bit[0]) / FEC_CODEWORD_BITS;
+    if (!cw_first_bit.exists(number) || cw_first_bit[number] > bit_index ||
+        cw_first_bit[number] + FEC_CODEWORD_BITS <= bit_index) begin
+      return -1;
+    end
+    return number;
+  endfunction
+
+  // the words of a codeword are those whose last bit it holds
+  function automatic longint word_of(longint bit_index);
+    return (bit_index - stream_offset) / W;
+  endfunction
+
+  function automatic longint last_word_of(longint number);
+    return (cw_first_bit[number] + FEC_CODEWORD_BITS - W - stream_offset) / W;
+  endfunction
+
+  task automatic check_marks(output int checked_beats, output int bad_checks,
+                             output int delay_max);
+    longint base;
+    longint seq;
+    bit     known;
+    longint pending_cw    [$];
+    longint pending_cycle [$];
+    int     position;
+    int     checks;
+    int     lasts;
+
+    // clean frames by their bytes
+    position = 0;
+    foreach (received[r]) begin
+      for (int i = position; i < expected.size() && i < position + 64; i++) begin
+        if (same_bytes(expected[i], received[r])) begin
+          received[r].match = i;
+          position = i + 1;
+          break;
+        end
+      end
+    end
+
+    // codeword of the first beat, from the first byte placed
+    known = 1'b0;
+    base = 0;
+    seq = 0;
+    foreach (beat_log[n]) begin
+      beat_c entry;
+      entry = beat_log[n];
+      if (entry.beat.count != 0 && entry.frame != null && entry.frame.match >= 0) begin
+        longint number;
+        number = codeword_of(expected[entry.frame.match].bit_end[entry.first]);
+        if (number >= 0) begin
+          known = 1'b1;
+          base  = number - seq;
+          break;
+        end
+      end
+      if (entry.beat.cw_last) seq++;
+    end
+
+    seq = 0;
+    checked_beats = 0;
+    bad_checks = 0;
+    delay_max = 0;
+    checks = 0;
+    lasts = 0;
+    foreach (beat_log[n]) begin
+      beat_c          entry;
+      dzh_line_beat_t beat;
+      bit             own;
+      entry = beat_log[n];
+      beat  = entry.beat;
+      if (!beat.fec) begin
+        fail($sformatf("beat %0d without fec in lock", n));
+        continue;
+      end
+
+      // bytes of the beat, each in the codeword the marks say
+      if (known && beat.count != 0 && entry.frame != null && entry.frame.match >= 0) begin
+        frame_c sent;
+        longint number;
+        longint last_bit;
+        int     last_byte;
+        sent = expected[entry.frame.match];
+        last_byte = entry.first + int'(beat.count) - 1;
+        for (int i = entry.first; i <= last_byte; i++) begin
+          number = codeword_of(sent.bit_end[i]);
+          if (number != base + seq) begin
+            fail($sformatf("beat %0d holds a byte of codeword %0d, the marks give %0d", n, number,
+                           base + seq));
+          end
+        end
+        last_bit = sent.bit_end[last_byte];
+        number = codeword_of(last_bit);
+        if (number >= 0) begin
+          if (longint'(beat.cw_left) != last_word_of(number) - word_of(last_bit)) begin
+            fail($sformatf("beat %0d cw_left %0d, model %0d", n, beat.cw_left,
+                           last_word_of(number) - word_of(last_bit)));
+          end
+          if (int'(beat.cw_block) != sent.block[last_byte]) begin
+            fail($sformatf("beat %0d cw_block %0d, model %0d", n, beat.cw_block,
+                           sent.block[last_byte]));
+          end
+          if (beat.cw_marker != cw_model_marker[number]) begin
+            fail($sformatf("beat %0d cw_marker %0d, model %0d", n, beat.cw_marker,
+                           cw_model_marker[number]));
+          end
+        end
+        checked_beats++;
+      end
+
+      // the oldest codeword whose last word has passed, or the beat's own
+      own = 1'b0;
+      if (beat.cw_check) begin
+        checks++;
+        if (pending_cw.size() == 0 && !beat.cw_last && lasts == 0) begin
+          // the end of its codeword came before the log
+          checks--;
+        end else if (pending_cw.size() == 0 && !beat.cw_last) begin
+          fail($sformatf("beat %0d checks with no codeword ended", n));
+        end else begin
+          longint number;
+          longint delay;
+          if (pending_cw.size() == 0) begin
+            own    = 1'b1;
+            number = base + seq;
+            delay  = 0;
+          end else begin
+            number = base + pending_cw.pop_front();
+            delay  = entry.cycle - pending_cycle.pop_front();
+          end
+          if (delay > delay_max) delay_max = int'(delay);
+          if (delay > 6) begin
+            fail($sformatf("check of codeword %0d %0d cycles after its end", number, delay));
+          end
+          if (!known || !cw_model_bad.exists(number)) begin
+            fail($sformatf("check of codeword %0d, which the model did not send", number));
+          end else if (beat.cw_bad != cw_model_bad[number]) begin
+            fail($sformatf("codeword %0d checked bad %0d, model %0d", number, beat.cw_bad,
+                           cw_model_bad[number]));
+          end
+          if (beat.cw_bad) bad_checks++;
+        end
+      end else if (beat.cw_bad) begin
+        fail($sformatf("beat %0d bad without a check", n));
+      end
+      if (beat.cw_last) begin
+        lasts++;
+        if (pending_cw.size() != 0) fail($sformatf("beat %0d ends a codeword before a check", n));
+        if (!own) begin
+          pending_cw.push_back(seq);
+          pending_cycle.push_back(entry.cycle);
+        end
+        if (beat.cw_left != 0) fail($sformatf("beat %0d cw_last with cw_left %0d", n, beat.cw_left));
+        seq++;
+      end
+    end
+    if (!known) fail("no beat placed in a codeword");
+    if (pending_cw.size() > 1) fail("checks missing at the end");
+    $display("marks: %0d beats placed, %0d codeword ends, %0d checks, %0d bad", checked_beats, lasts,
+             checks, bad_checks);
+  endtask
+
+  // random symbol errors in about a third of the codewords, some past the decoder's reach
+  task automatic test_fec_marks(int count);
+    int     spacing;
+    longint number;
+    int     placed;
+    int     bad_checks;
+    int     delay_max;
+
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 64;
+    start_fec(spacing);
+    send_idle(400);
+    wait_sent(20);
+    repeat (20) @(posedge clk);
+    expected.delete();
+    received.delete();
+    beat_log.delete();
+    mark_log = 1'b1;
+    number = fec_sent + 2;
+    for (int i = 0; i < count; i++) begin
+      while (number < fec_sent + 8) begin
+        if (number % longint'(fec_spacing) != 0 && pick(0, 2) == 0) begin
+          error_count[number] = pick(0, 3) == 0 ? pick(8, 12) : pick(1, 7);
+          error_first[number] = -1;
+        end
+        number++;
+      end
+      if (pick(0, 9) == 0) send_frame(pick(1000, 1500));
+      else send_frame(pick(60, 300));
+    end
+    send_idle(200);
+    wait_sent(50);
+    repeat (20) @(posedge clk);
+    mark_log = 1'b0;
+    check_marks(placed, bad_checks, delay_max);
+    $display("CW_CHECK delay at the line beats: at most %0d cycles after cw_last", delay_max);
+    if (placed < count) fail($sformatf("only %0d beats placed for %0d frames", placed, count));
+    if (bad_checks < 10) fail($sformatf("only %0d bad checks", bad_checks));
+    csr_expect(fec_addr(PORT, FEC_ALIGN_LOSSES), 32'hffffffff, 32'd0, "ALIGN_LOSSES");
+    if (cuts != 0) fail($sformatf("%0d cuts", cuts));
   endtask
 
   // HI_SER with a window of 64 codewords and a limit of 6 symbols
@@ -2257,6 +2502,7 @@ module tb_pcs_rx;
       "fec_align_restart": test_fec_align_restart(24);
       "fec_frames": test_fec_frames(300);
       "fec_errors": test_fec_errors();
+      "fec_marks": test_fec_marks(400);
       "fec_ser": test_fec_ser();
       "fec_mode": test_fec_mode();
       "fec_resets": test_fec_resets();

@@ -5,24 +5,24 @@ module dzh_fec_rx_lanes
 #(
     parameter int OFFSET_W = 9
 ) (
-    input  logic                                 rx_clk,
-    input  logic                                 rx_rst,
-    input  logic [    2*WORD_W-1:0]              window,
-    input  logic                                 known,
-    input  logic                                 load,
-    input  logic [    OFFSET_W-1:0]              load_offset,
-    input  logic [   SPACING_W-1:0]              spacing,
-    output logic [  WORD_LANES-1:0]              lane_valid,
-    output logic [  WORD_LANES-1:0][        7:0] lane_data,
-    output logic [  WORD_LANES-1:0][        2:0] lane_index,
-    output logic [  WORD_LANES-1:0][LANE_CW-1:0] lane_type_source,
-    output logic [  WORD_LANES-1:0]              lane_control,
-    output logic [  WORD_LANES-1:0]              lane_bad,
-    output logic [WORD_HEADERS-1:0]              header_valid,
-    output logic [WORD_HEADERS-1:0]              header_bad,
+    input  logic                                   rx_clk,
+    input  logic                                   rx_rst,
+    input  logic [    2*WORD_W-1:0]                window,
+    input  logic                                   known,
+    input  logic                                   load,
+    input  logic [    OFFSET_W-1:0]                load_offset,
+    input  logic [   SPACING_W-1:0]                spacing,
+    output logic [  WORD_LANES-1:0]                lane_valid,
+    output logic [  WORD_LANES-1:0][          7:0] lane_data,
+    output logic [  WORD_LANES-1:0][          2:0] lane_index,
+    output logic [  WORD_LANES-1:0][  LANE_CW-1:0] lane_type_source,
+    output logic [  WORD_LANES-1:0]                lane_control,
+    output logic [  WORD_LANES-1:0]                lane_bad,
+    output logic [WORD_HEADERS-1:0]                header_valid,
+    output logic [WORD_HEADERS-1:0]                header_bad,
     output logic [  WORD_LANES-1:0][CW_LEFT_W-1:0] lane_block,
-    output logic [   CW_LEFT_W-1:0]              word_left,
-    output logic                                 word_marker
+    output logic [   CW_LEFT_W-1:0]                word_left,
+    output logic                                   word_marker
 );
 
   localparam int END_W = 7;

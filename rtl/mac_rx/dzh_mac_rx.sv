@@ -339,13 +339,13 @@ module dzh_mac_rx
   end
 
   // own checks first, then a bad codeword that the frame touched
-  dzh_verdict_e final_reason;
-  dzh_verdict_t verdict;
-  logic         verdict_crossed;
-  logic [1:0]   verdict_seq;
-  logic         verdict_check;
-  logic         verdict_check_bad;
-  logic         verdict_break;
+  dzh_verdict_e       final_reason;
+  dzh_verdict_t       verdict;
+  logic               verdict_crossed;
+  logic         [1:0] verdict_seq;
+  logic               verdict_check;
+  logic               verdict_check_bad;
+  logic               verdict_break;
 
   assign final_reason = (reason == VERDICT_GOOD && close_cancel) ? VERDICT_CANCEL : reason;
 
@@ -377,35 +377,35 @@ module dzh_mac_rx
   // b can also have touched the codeword of group a, and a bad check cancels it with group a.
   localparam int GROUP_W = 6;
 
-  logic                  a_valid;
-  logic [FRAME_ID_W-1:0] a_first;
-  logic [FRAME_ID_W-1:0] a_last;
-  logic [   GROUP_W-1:0] a_count;
-  logic                  b_valid;
-  logic                  b_crossed;
-  logic                  b_second_valid;
-  logic [FRAME_ID_W-1:0] b_first;
-  logic [FRAME_ID_W-1:0] b_second;
-  logic [FRAME_ID_W-1:0] b_last;
-  logic [   GROUP_W-1:0] b_count;
-  logic [           1:0] check_seq;
+  logic                         a_valid;
+  logic        [FRAME_ID_W-1:0] a_first;
+  logic        [FRAME_ID_W-1:0] a_last;
+  logic        [   GROUP_W-1:0] a_count;
+  logic                         b_valid;
+  logic                         b_crossed;
+  logic                         b_second_valid;
+  logic        [FRAME_ID_W-1:0] b_first;
+  logic        [FRAME_ID_W-1:0] b_second;
+  logic        [FRAME_ID_W-1:0] b_last;
+  logic        [   GROUP_W-1:0] b_count;
+  logic        [           1:0] check_seq;
 
-  logic                  a_valid_next;
-  logic [FRAME_ID_W-1:0] a_first_next;
-  logic [FRAME_ID_W-1:0] a_last_next;
-  logic [   GROUP_W-1:0] a_count_next;
-  logic                  b_valid_next;
-  logic                  b_crossed_next;
-  logic                  b_second_valid_next;
-  logic [FRAME_ID_W-1:0] b_first_next;
-  logic [FRAME_ID_W-1:0] b_second_next;
-  logic [FRAME_ID_W-1:0] b_last_next;
-  logic [   GROUP_W-1:0] b_count_next;
-  logic [           1:0] check_seq_next;
-  dzh_settle_t           settle_next;
-  logic [   GROUP_W-1:0] settled_next;
-  dzh_settle_t           settle;
-  logic [   GROUP_W-1:0] settled;
+  logic                         a_valid_next;
+  logic        [FRAME_ID_W-1:0] a_first_next;
+  logic        [FRAME_ID_W-1:0] a_last_next;
+  logic        [   GROUP_W-1:0] a_count_next;
+  logic                         b_valid_next;
+  logic                         b_crossed_next;
+  logic                         b_second_valid_next;
+  logic        [FRAME_ID_W-1:0] b_first_next;
+  logic        [FRAME_ID_W-1:0] b_second_next;
+  logic        [FRAME_ID_W-1:0] b_last_next;
+  logic        [   GROUP_W-1:0] b_count_next;
+  logic        [           1:0] check_seq_next;
+  dzh_settle_t                  settle_next;
+  logic        [   GROUP_W-1:0] settled_next;
+  dzh_settle_t                  settle;
+  logic        [   GROUP_W-1:0] settled;
 
   always_comb begin
     logic                  ga_valid;
@@ -524,17 +524,17 @@ module dzh_mac_rx
       check_seq      <= check_seq_next;
       settle.valid   <= settle_next.valid;
     end
-    a_first        <= a_first_next;
-    a_last         <= a_last_next;
-    b_crossed      <= b_crossed_next;
-    b_first        <= b_first_next;
-    b_second       <= b_second_next;
-    b_last         <= b_last_next;
-    settle.cancel  <= settle_next.cancel;
-    settle.port    <= settle_next.port;
+    a_first         <= a_first_next;
+    a_last          <= a_last_next;
+    b_crossed       <= b_crossed_next;
+    b_first         <= b_first_next;
+    b_second        <= b_second_next;
+    b_last          <= b_last_next;
+    settle.cancel   <= settle_next.cancel;
+    settle.port     <= settle_next.port;
     settle.first_id <= settle_next.first_id;
-    settle.last_id <= settle_next.last_id;
-    settled        <= settled_next;
+    settle.last_id  <= settle_next.last_id;
+    settled         <= settled_next;
   end
 
   assign frame.settle = settle;

@@ -69,7 +69,7 @@ module dzh_mac_rx_chk
   localparam int HELD = 64;
   localparam int HELD_W = $clog2(HELD);
 
-  logic [FRAME_ID_W-1:0] held_id     [HELD];
+  logic [FRAME_ID_W-1:0] held_id        [HELD];
   logic [    HELD_W-1:0] held_head;
   logic [      HELD_W:0] held_count;
   logic [      HELD_W:0] covered;
@@ -82,7 +82,7 @@ module dzh_mac_rx_chk
 
   always_comb begin
     logic open_run;
-    covered  = '0;
+    covered = '0;
     open_run = 1'b1;
     settle_overlap = 1'b0;
     for (int i = 0; i < HELD; i++) begin
@@ -105,7 +105,7 @@ module dzh_mac_rx_chk
       held_head  <= '0;
       held_count <= '0;
     end else begin
-      logic [HELD_W:0] count;
+      logic [  HELD_W:0] count;
       logic [HELD_W-1:0] start;
       count = held_count;
       start = held_head;
@@ -129,8 +129,9 @@ module dzh_mac_rx_chk
   end
 
   a_waiting_on_fec :
-  assert property (@(posedge clk) disable iff (rst)
-      verdict.valid && verdict.waiting |-> $past(fec_close) && verdict.good);
+  assert property (@(posedge clk) disable iff (rst) verdict.valid && verdict.waiting |-> $past(
+      fec_close
+  ) && verdict.good);
 
   a_waiting_room :
   assert property (@(posedge clk) disable iff (rst)
@@ -141,6 +142,8 @@ module dzh_mac_rx_chk
 
   a_settle_after_verdict :
   assert property (@(posedge clk) disable iff (rst)
-      settle.valid && verdict.valid && verdict.waiting |-> !id_inside(verdict.frame_id, settle));
+      settle.valid && verdict.valid && verdict.waiting |-> !id_inside(
+      verdict.frame_id, settle
+  ));
 
 endmodule

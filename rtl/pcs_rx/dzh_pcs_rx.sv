@@ -19,111 +19,111 @@ module dzh_pcs_rx
   localparam int CONFIG_W = 1 + 7 + 5 + 20 + 8 + 4 + 8 + 1 + SPACING_W + 2 * SER_W;
 
   // registers on clk
-  logic                                           rate_25g;
-  logic           [             6:0]              lock_good;
-  logic           [             4:0]              lock_bad;
-  logic           [            19:0]              ber_window;
-  logic           [             7:0]              ber_limit;
-  logic           [             3:0]              fault_count;
-  logic           [             7:0]              fault_window;
-  logic                                           fec;
-  logic           [   SPACING_W-1:0]              spacing;
-  logic           [       SER_W-1:0]              ser_window;
-  logic           [       SER_W-1:0]              ser_limit;
+  logic                                             rate_25g;
+  logic           [             6:0]                lock_good;
+  logic           [             4:0]                lock_bad;
+  logic           [            19:0]                ber_window;
+  logic           [             7:0]                ber_limit;
+  logic           [             3:0]                fault_count;
+  logic           [             7:0]                fault_window;
+  logic                                             fec;
+  logic           [   SPACING_W-1:0]                spacing;
+  logic           [       SER_W-1:0]                ser_window;
+  logic           [       SER_W-1:0]                ser_limit;
 
   // the same on rx_clk
-  logic                                           rx_rate_25g;
-  logic                                           rx_rate_q;
-  logic           [             6:0]              rx_lock_good;
-  logic           [             4:0]              rx_lock_bad;
-  logic           [            19:0]              rx_ber_window;
-  logic           [             7:0]              rx_ber_limit;
-  logic           [             3:0]              rx_fault_count;
-  logic           [             7:0]              rx_fault_window;
-  logic                                           rx_fec;
-  logic                                           rx_fec_q;
-  logic           [   SPACING_W-1:0]              rx_spacing;
-  logic           [       SER_W-1:0]              rx_ser_window;
-  logic           [       SER_W-1:0]              rx_ser_limit;
-  logic                                           fec_mode;
-  logic                                           restart;
+  logic                                             rx_rate_25g;
+  logic                                             rx_rate_q;
+  logic           [             6:0]                rx_lock_good;
+  logic           [             4:0]                rx_lock_bad;
+  logic           [            19:0]                rx_ber_window;
+  logic           [             7:0]                rx_ber_limit;
+  logic           [             3:0]                rx_fault_count;
+  logic           [             7:0]                rx_fault_window;
+  logic                                             rx_fec;
+  logic                                             rx_fec_q;
+  logic           [   SPACING_W-1:0]                rx_spacing;
+  logic           [       SER_W-1:0]                rx_ser_window;
+  logic           [       SER_W-1:0]                rx_ser_limit;
+  logic                                             fec_mode;
+  logic                                             restart;
 
   // gearbox and block lock
-  logic           [  WORD_LANES-1:0]              gearbox_valid;
-  logic           [  WORD_LANES-1:0][        7:0] gearbox_data;
-  logic           [  WORD_LANES-1:0][        2:0] gearbox_index;
-  logic           [  WORD_LANES-1:0][LANE_CW-1:0] gearbox_type_source;
-  logic           [  WORD_LANES-1:0]              gearbox_control;
-  logic           [  WORD_LANES-1:0]              gearbox_bad;
-  logic           [WORD_HEADERS-1:0]              gearbox_header_valid;
-  logic           [WORD_HEADERS-1:0]              gearbox_header_bad;
-  logic                                           block_lock;
-  logic                                           lock_lost;
-  logic                                           hi_ber;
+  logic           [  WORD_LANES-1:0]                gearbox_valid;
+  logic           [  WORD_LANES-1:0][          7:0] gearbox_data;
+  logic           [  WORD_LANES-1:0][          2:0] gearbox_index;
+  logic           [  WORD_LANES-1:0][  LANE_CW-1:0] gearbox_type_source;
+  logic           [  WORD_LANES-1:0]                gearbox_control;
+  logic           [  WORD_LANES-1:0]                gearbox_bad;
+  logic           [WORD_HEADERS-1:0]                gearbox_header_valid;
+  logic           [WORD_HEADERS-1:0]                gearbox_header_bad;
+  logic                                             block_lock;
+  logic                                             lock_lost;
+  logic                                             hi_ber;
 
   // RS-FEC
-  logic           [  WORD_LANES-1:0]              fec_valid;
-  logic           [  WORD_LANES-1:0][        7:0] fec_data;
-  logic           [  WORD_LANES-1:0][        2:0] fec_index;
-  logic           [  WORD_LANES-1:0][LANE_CW-1:0] fec_type_source;
-  logic           [  WORD_LANES-1:0]              fec_control;
-  logic           [  WORD_LANES-1:0]              fec_bad;
-  logic           [WORD_HEADERS-1:0]              fec_header_valid;
-  logic           [WORD_HEADERS-1:0]              fec_header_bad;
+  logic           [  WORD_LANES-1:0]                fec_valid;
+  logic           [  WORD_LANES-1:0][          7:0] fec_data;
+  logic           [  WORD_LANES-1:0][          2:0] fec_index;
+  logic           [  WORD_LANES-1:0][  LANE_CW-1:0] fec_type_source;
+  logic           [  WORD_LANES-1:0]                fec_control;
+  logic           [  WORD_LANES-1:0]                fec_bad;
+  logic           [WORD_HEADERS-1:0]                fec_header_valid;
+  logic           [WORD_HEADERS-1:0]                fec_header_bad;
   logic           [  WORD_LANES-1:0][CW_LEFT_W-1:0] fec_block;
-  logic           [   CW_LEFT_W-1:0]              fec_left;
-  logic                                           fec_marker;
-  logic                                           fec_cw_check;
-  logic                                           fec_cw_bad;
-  logic                                           fec_lock;
-  logic                                           align_lock;
-  logic                                           hi_ser;
-  fec_event_t                                     fec_events;
-  logic           [             1:0]              fec_status_core;
-  fec_event_t     [             1:0]              fec_taken;
+  logic           [   CW_LEFT_W-1:0]                fec_left;
+  logic                                             fec_marker;
+  logic                                             fec_cw_check;
+  logic                                             fec_cw_bad;
+  logic                                             fec_lock;
+  logic                                             align_lock;
+  logic                                             hi_ser;
+  fec_event_t                                       fec_events;
+  logic           [             1:0]                fec_status_core;
+  fec_event_t     [             1:0]                fec_taken;
 
   // front end, from the gearbox or the RS-FEC path
-  logic           [  WORD_LANES-1:0]              lane_valid;
-  logic           [  WORD_LANES-1:0][        7:0] lane_data;
-  logic           [  WORD_LANES-1:0][        2:0] lane_index;
-  logic           [  WORD_LANES-1:0][LANE_CW-1:0] lane_type_source;
-  logic           [  WORD_LANES-1:0]              lane_control;
-  logic           [  WORD_LANES-1:0]              lane_bad;
-  logic           [WORD_HEADERS-1:0]              header_valid;
-  logic           [WORD_HEADERS-1:0]              header_bad;
-  logic                                           slip;
-  logic                                           link_lock;
-  logic                                           link_lost;
-  logic                                           link_hi;
-  logic                                           received_local;
-  logic                                           received_remote;
-  logic           [             3:0]              rx_status;
+  logic           [  WORD_LANES-1:0]                lane_valid;
+  logic           [  WORD_LANES-1:0][          7:0] lane_data;
+  logic           [  WORD_LANES-1:0][          2:0] lane_index;
+  logic           [  WORD_LANES-1:0][  LANE_CW-1:0] lane_type_source;
+  logic           [  WORD_LANES-1:0]                lane_control;
+  logic           [  WORD_LANES-1:0]                lane_bad;
+  logic           [WORD_HEADERS-1:0]                header_valid;
+  logic           [WORD_HEADERS-1:0]                header_bad;
+  logic                                             slip;
+  logic                                             link_lock;
+  logic                                             link_lost;
+  logic                                             link_hi;
+  logic                                             received_local;
+  logic                                             received_remote;
+  logic           [             3:0]                rx_status;
 
   // fifo
-  logic                                           write;
-  entry_t                                         write_entry;
-  logic                                           write_open;
-  logic           [     FIFO_PW-1:0]              fill;
+  logic                                             write;
+  entry_t                                           write_entry;
+  logic                                             write_open;
+  logic           [     FIFO_PW-1:0]                fill;
   // the pointers are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [     FIFO_PW-1:0]              write_gray;
-  logic           [     FIFO_PW-1:0]              read_gray;
+  logic           [     FIFO_PW-1:0]                write_gray;
+  logic           [     FIFO_PW-1:0]                read_gray;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [             1:0]              take;
-  logic                                           read_ok;
-  logic                                           read_reset;
-  logic           [     FIFO_PW-1:0]              avail;
-  entry_t                                         head;
-  entry_t                                         next;
+  logic           [             1:0]                take;
+  logic                                             read_ok;
+  logic                                             read_reset;
+  logic           [     FIFO_PW-1:0]                avail;
+  entry_t                                           head;
+  entry_t                                           next;
 
   // core side
-  dzh_line_beat_t                                 beat;
-  logic           [             3:0]              status_core;
-  dzh_link_t                                      link;
-  logic           [             2:0]              errored;
-  logic           [             4:0]              deleted;
-  logic           [             1:0]              lock_lost_events;
-  logic                                           empty;
+  dzh_line_beat_t                                   beat;
+  logic           [             3:0]                status_core;
+  dzh_link_t                                        link;
+  logic           [             2:0]                errored;
+  logic           [             4:0]                deleted;
+  logic           [             1:0]                lock_lost_events;
+  logic                                             empty;
 
   dzh_sync_bits #(
       .WIDTH(CONFIG_W),

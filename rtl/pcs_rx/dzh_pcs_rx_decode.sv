@@ -2,57 +2,57 @@ module dzh_pcs_rx_decode
   import dzh_pcs_rx_pkg::*;
   import dzh_pkg::CW_LEFT_W;
 (
-    input  logic                                     rx_clk,
-    input  logic                                     rx_rst,
-    input  logic       [WORD_LANES-1:0]              lane_valid,
-    input  logic       [WORD_LANES-1:0][        7:0] lane_data,
-    input  logic       [WORD_LANES-1:0][        2:0] lane_index,
-    input  logic       [WORD_LANES-1:0][LANE_CW-1:0] lane_type_source,
-    input  logic       [WORD_LANES-1:0]              lane_control,
-    input  logic       [WORD_LANES-1:0]              lane_bad,
-    input  logic                                     block_lock,
-    input  logic                                     hi_ber,
-    input  logic                                     lock_lost,
-    input  fec_event_t                               fec_event,
-    input  logic                                     fec_lock,
+    input  logic                                       rx_clk,
+    input  logic                                       rx_rst,
+    input  logic       [WORD_LANES-1:0]                lane_valid,
+    input  logic       [WORD_LANES-1:0][          7:0] lane_data,
+    input  logic       [WORD_LANES-1:0][          2:0] lane_index,
+    input  logic       [WORD_LANES-1:0][  LANE_CW-1:0] lane_type_source,
+    input  logic       [WORD_LANES-1:0]                lane_control,
+    input  logic       [WORD_LANES-1:0]                lane_bad,
+    input  logic                                       block_lock,
+    input  logic                                       hi_ber,
+    input  logic                                       lock_lost,
+    input  fec_event_t                                 fec_event,
+    input  logic                                       fec_lock,
     input  logic       [WORD_LANES-1:0][CW_LEFT_W-1:0] lane_block,
-    input  logic       [ CW_LEFT_W-1:0]              word_left,
-    input  logic                                     word_marker,
-    input  logic                                     cw_check,
-    input  logic                                     cw_bad,
-    input  logic                                     active,
-    input  logic       [   FIFO_PW-1:0]              fill,
-    output logic                                     write,
-    output entry_t                                   entry
+    input  logic       [ CW_LEFT_W-1:0]                word_left,
+    input  logic                                       word_marker,
+    input  logic                                       cw_check,
+    input  logic                                       cw_bad,
+    input  logic                                       active,
+    input  logic       [   FIFO_PW-1:0]                fill,
+    output logic                                       write,
+    output entry_t                                     entry
 );
 
-  logic                               in_frame;
-  logic                               pending_cut;
-  logic [           3:0]              pending_deleted;
-  logic [           7:0]              block_type;
+  logic                                   in_frame;
+  logic                                   pending_cut;
+  logic     [           3:0]              pending_deleted;
+  logic     [           7:0]              block_type;
 
-  logic                               forward;
-  logic [WORD_LANES-1:0][        7:0] kind;
-  logic [WORD_LANES-1:0]              error_event;
-  logic [WORD_LANES-1:0]              abort;
-  logic [WORD_LANES-1:0]              start;
-  logic [WORD_LANES-1:0]              keep;
-  logic [WORD_LANES-1:0]              finish;
-  logic [WORD_LANES-1:0]              first_start;
-  logic [WORD_LANES-1:0]              after_start;
-  logic [  WORD_LANES:0]              open;
-  logic [WORD_LANES-1:0]              emit;
-  logic [WORD_LANES-1:0][LANE_CW-1:0] slot;
-  logic                               idle;
-  logic                               full;
+  logic                                   forward;
+  logic     [WORD_LANES-1:0][        7:0] kind;
+  logic     [WORD_LANES-1:0]              error_event;
+  logic     [WORD_LANES-1:0]              abort;
+  logic     [WORD_LANES-1:0]              start;
+  logic     [WORD_LANES-1:0]              keep;
+  logic     [WORD_LANES-1:0]              finish;
+  logic     [WORD_LANES-1:0]              first_start;
+  logic     [WORD_LANES-1:0]              after_start;
+  logic     [  WORD_LANES:0]              open;
+  logic     [WORD_LANES-1:0]              emit;
+  logic     [WORD_LANES-1:0][LANE_CW-1:0] slot;
+  logic                                   idle;
+  logic                                   full;
 
   // codeword stream
-  logic                               fec_open;
-  logic                               owed;
-  logic                               lost_pending;
-  logic [ CW_LEFT_W-1:0]              block_pos;
-  logic                               fec_on;
-  cw_mark_t                           mark;
+  logic                                   fec_open;
+  logic                                   owed;
+  logic                                   lost_pending;
+  logic     [ CW_LEFT_W-1:0]              block_pos;
+  logic                                   fec_on;
+  cw_mark_t                               mark;
 
   function automatic logic valid_type(logic [7:0] value);
     case (value)

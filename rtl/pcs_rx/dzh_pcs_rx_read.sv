@@ -62,21 +62,21 @@ module dzh_pcs_rx_read
     tail_part = 1'b1;
     if (tail_pending) begin
       head_part = 1'b0;
-      base    = head.split;
-      length  = head.count - head.split;
-      start   = 1'b1;
-      term    = head.tail_end;
-      error   = head.tail_error;
-      cut     = 1'b0;
-      consume = 1'b1;
+      base      = head.split;
+      length    = head.count - head.split;
+      start     = 1'b1;
+      term      = head.tail_end;
+      error     = head.tail_error;
+      cut       = 1'b0;
+      consume   = 1'b1;
     end else if (two_part) begin
-      base    = '0;
-      length  = head.split;
-      start   = 1'b0;
-      term    = head.head_end;
-      error   = head.head_error;
-      cut     = head.head_cut;
-      consume = 1'b0;
+      base      = '0;
+      length    = head.split;
+      start     = 1'b0;
+      term      = head.head_end;
+      error     = head.head_error;
+      cut       = head.head_cut;
+      consume   = 1'b0;
       tail_part = 1'b0;
     end else begin
       base    = '0;
@@ -114,11 +114,11 @@ module dzh_pcs_rx_read
           end
         end
       end
-      beat_next.count = COUNT_W'(length);
-      beat_next.start = start;
-      beat_next.term  = term;
-      beat_next.error = error;
-      beat_next.cut   = cut;
+      beat_next.count     = COUNT_W'(length);
+      beat_next.start     = start;
+      beat_next.term      = term;
+      beat_next.error     = error;
+      beat_next.cut       = cut;
 
       // codeword marks, the check on the first beat of a word and the last word on its last
       beat_next.fec       = head.cw.fec;
@@ -130,9 +130,9 @@ module dzh_pcs_rx_read
       beat_next.cw_left   = head.cw.left;
       if (merge) begin
         beat_next.count = COUNT_W'(length) + COUNT_W'(next.count);
-        beat_next.term  = next.head_end;
+        beat_next.term = next.head_end;
         beat_next.error = error || next.head_error;
-        beat_next.cut   = next.head_cut;
+        beat_next.cut = next.head_cut;
         beat_next.cw_last = next.cw.last;
         beat_next.cw_check = beat_next.cw_check || next.cw.check;
         beat_next.cw_bad = beat_next.cw_bad || next.cw.bad;
@@ -188,31 +188,31 @@ module dzh_pcs_rx_read
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      beat_valid   <= 1'b0;
-      beat.start   <= 1'b0;
-      beat.term    <= 1'b0;
-      beat.error   <= 1'b0;
-      beat.cut     <= 1'b0;
-      beat.count   <= '0;
+      beat_valid    <= 1'b0;
+      beat.start    <= 1'b0;
+      beat.term     <= 1'b0;
+      beat.error    <= 1'b0;
+      beat.cut      <= 1'b0;
+      beat.count    <= '0;
       beat.fec      <= 1'b0;
       beat.cw_last  <= 1'b0;
       beat.cw_check <= 1'b0;
-      tail_pending <= 1'b0;
-      in_frame     <= 1'b0;
-      fec_seen     <= 1'b0;
+      tail_pending  <= 1'b0;
+      in_frame      <= 1'b0;
+      fec_seen      <= 1'b0;
     end else begin
-      beat_valid   <= beat_next.valid;
-      beat.start   <= beat_next.start;
-      beat.term    <= beat_next.term;
-      beat.error   <= beat_next.error;
-      beat.cut     <= beat_next.cut;
-      beat.count   <= beat_next.count;
+      beat_valid    <= beat_next.valid;
+      beat.start    <= beat_next.start;
+      beat.term     <= beat_next.term;
+      beat.error    <= beat_next.error;
+      beat.cut      <= beat_next.cut;
+      beat.count    <= beat_next.count;
       beat.fec      <= beat_next.fec;
       beat.cw_last  <= beat_next.cw_last;
       beat.cw_check <= beat_next.cw_check;
-      tail_pending <= tail_pending_next;
-      in_frame     <= in_frame_next;
-      fec_seen     <= fec_seen_next;
+      tail_pending  <= tail_pending_next;
+      in_frame      <= in_frame_next;
+      fec_seen      <= fec_seen_next;
     end
   end
 

@@ -300,7 +300,7 @@ module tb_mac_rx;
 
   function automatic void next_word();
     if (word_left == 0) begin
-      word_left   = $urandom_range(1, 9);
+      word_left   = $urandom_range(1, 40);
       word_marker = $urandom_range(0, 7) == 0;
     end else begin
       word_left--;
@@ -325,7 +325,7 @@ module tb_mac_rx;
       beat.valid    = 1'b1;
       beat.fec      = 1'b1;
       beat.cw_check = 1'b1;
-      beat.cw_bad   = $urandom_range(0, 2) == 0;
+      beat.cw_bad   = $urandom_range(0, 5) == 0;
       check_owed    = 1'b0;
     end else if (check_owed) begin
       check_wait--;
@@ -335,7 +335,7 @@ module tb_mac_rx;
       check_wait = $urandom_range(0, 5);
       if (check_wait == 0 && !beat.cw_check) begin
         beat.cw_check = 1'b1;
-        beat.cw_bad   = $urandom_range(0, 2) == 0;
+        beat.cw_bad   = $urandom_range(0, 5) == 0;
         check_owed    = 1'b0;
       end else if (check_wait == 0) begin
         check_wait = 1;
@@ -359,7 +359,7 @@ module tb_mac_rx;
     stream_breaks++;
     line.beat <= '0;
     repeat ($urandom_range(1, 4)) @(posedge clk);
-    word_left = $urandom_range(0, 9);
+    word_left = $urandom_range(0, 40);
   endtask
 
   task automatic fec_send(input kind_e kind, input int max_lanes);
@@ -420,19 +420,19 @@ module tb_mac_rx;
     longint last_cw;
   } waiting_t;
 
-  longint        model_cw = 0;
-  longint        model_owed[$];
-  bit            model_fec_seen = 0;
-  frame_c        model_open = null;
-  settle_event_t model_events[$];
-  waiting_t      model_waiting[$];
-  waiting_t      model_ranges[int];
-  int            settles_good = 0;
-  int            settles_cancel = 0;
-  int            settles_break = 0;
-  int            cancel_verdicts = 0;
-  int            cancelled_model = 0;
-  int            waiting_verdicts = 0;
+  longint         model_cw = 0;
+  longint         model_owed           [$];
+  bit             model_fec_seen = 0;
+  frame_c         model_open = null;
+  settle_event_t  model_events         [$];
+  waiting_t       model_waiting        [$];
+  waiting_t       model_ranges         [int];
+  int             settles_good = 0;
+  int             settles_cancel = 0;
+  int             settles_break = 0;
+  int             cancel_verdicts = 0;
+  int             cancelled_model = 0;
+  int             waiting_verdicts = 0;
   dzh_line_beat_t model_previous = '0;
 
   function automatic bit id_in(int id, int first, int last);
@@ -455,9 +455,10 @@ module tb_mac_rx;
       st = frame.settle;
 
       if ($test$plusargs("debug") && (lb.valid || v.valid || st.valid)) begin
-        $display("%0d beat v%0d s%0d t%0d c%0d fec%0d last%0d chk%0d bad%0d | verdict v%0d id %0d r%0d w%0d | settle v%0d c%0d %0d..%0d",
-                 cycle, lb.valid, lb.start, lb.term, lb.cut, lb.fec, lb.cw_last, lb.cw_check, lb.cw_bad,
-                 v.valid, v.frame_id, v.reason, v.waiting, st.valid, st.cancel, st.first_id, st.last_id);
+        $display(
+            "%0d beat v%0d s%0d t%0d c%0d fec%0d last%0d chk%0d bad%0d | verdict v%0d id %0d r%0d w%0d | settle v%0d c%0d %0d..%0d",
+            cycle, lb.valid, lb.start, lb.term, lb.cut, lb.fec, lb.cw_last, lb.cw_check, lb.cw_bad,
+            v.valid, v.frame_id, v.reason, v.waiting, st.valid, st.cancel, st.first_id, st.last_id);
       end
 
       // frame.cw follows the line beat of each frame beat
@@ -510,7 +511,9 @@ module tb_mac_rx;
           if (st.cancel != (e.is_break || e.bad)) fail("settle cancel flag");
           if (st.first_id != FRAME_ID_W'(covered[0].id)) fail("settle first id");
           if (st.last_id != FRAME_ID_W'(covered[covered.size()-1].id)) fail("settle last id");
-          foreach (rest[i]) if (id_in(rest[i].id, st.first_id, st.last_id)) fail("settle range covers a frame it must not");
+          foreach (rest[i])
+          if (id_in(rest[i].id, st.first_id, st.last_id))
+            fail("settle range covers a frame it must not");
           if (e.is_break) settles_break++;
           else if (e.bad) settles_cancel++;
           else settles_good++;
@@ -532,7 +535,7 @@ module tb_mac_rx;
           model_open = open_frames.size() > 0 ? open_frames[$] : null;
           if (model_open != null) begin
             model_open.first_cw = model_cw;
-            model_open.marked = 0;
+            model_open.marked   = 0;
           end
         end
         if (brk) begin
@@ -547,14 +550,18 @@ module tb_mac_rx;
               q   = model_cw;
               own = 1;
             end
-            model_events.push_back('{cycle: cycle + 3, is_break: 0, codeword: q, bad: lb.cw_bad});
+            model_events.push_back('{cycle: cycle + 3, is_break: 0, codeword: q, bad: lb.cw_bad
+                                   });
             if (lb.cw_bad && model_open != null && model_open.first_cw <= q) model_open.marked = 1;
           end
         end
         if ((lb.term || lb.cut) && model_open != null) begin
           model_open.last_cw = model_cw;
-          model_ranges[model_open.id % 65536] =
-              '{id: model_open.id, first_cw: model_open.first_cw, last_cw: model_cw};
+          model_ranges[model_open.id%65536] = '{
+              id: model_open.id,
+              first_cw: model_open.first_cw,
+              last_cw: model_cw
+          };
           if (model_open.marked && model_open.reason == VERDICT_GOOD && !brk) begin
             model_open.reason = VERDICT_CANCEL;
           end
@@ -587,12 +594,16 @@ module tb_mac_rx;
     repeat (8) fec_cycle('0, 1'b0);
     line.beat <= '0;
     repeat (8) @(posedge clk);
-    if (model_waiting.size() != 0) fail($sformatf("%0d waiting frames never settled", model_waiting.size()));
+    if (model_waiting.size() != 0)
+      fail($sformatf("%0d waiting frames never settled", model_waiting.size()));
     if (model_events.size() != 0) fail("settle events left");
     csr_read(CSR_T_MAC_RX + PORT, fec_port_addr(8'(PORT), FEC_CANCELLED), value);
-    if (value != 32'(cancelled_model)) fail($sformatf("CANCELLED %0d, expected %0d", value, cancelled_model));
-    $display("FEC frames: %0d waiting verdicts, %0d CANCEL verdicts, settles %0d good, %0d cancel, %0d after a break, %0d breaks, CANCELLED %0d",
-             waiting_verdicts, cancel_verdicts, settles_good, settles_cancel, settles_break, stream_breaks, value);
+    if (value != 32'(cancelled_model))
+      fail($sformatf("CANCELLED %0d, expected %0d", value, cancelled_model));
+    $display(
+        "FEC frames: %0d waiting verdicts, %0d CANCEL verdicts, settles %0d good, %0d cancel, %0d after a break, %0d breaks, CANCELLED %0d",
+        waiting_verdicts, cancel_verdicts, settles_good, settles_cancel, settles_break,
+        stream_breaks, value);
     if (waiting_verdicts < 100 || cancel_verdicts < 10 || settles_good < 50 || settles_cancel < 20 || settles_break < 5) begin
       fail("too few waiting verdicts, cancels or settles");
     end

@@ -444,9 +444,9 @@ Review of the RS-FEC links
 --------------------------
 
 The RS-FEC links were added to the plan as later work and reviewed in the same way before their
-design. The receive side is built so far as its fast path, the syndrome and the decoder, with the
-data passed on uncorrected, so the fixes of rows 38, 40 and 41, which need the cancel, the settle
-event and the replay, are not yet in the design.
+design. The receive side is built as its fast path, the syndrome, the decoder and the cancel with
+its settle events, with the data passed on uncorrected. The codeword buffer and the replay are not
+built, so the fixes of rows 40 and 41 are not yet in the design.
 
 .. list-table::
    :header-rows: 1
@@ -464,9 +464,10 @@ event and the replay, are not yet in the design.
        the last block of a codeword has its terminate block in the next codeword, 66 cycles later.
      - major
      - One settle event per codeword settles every waiting frame of the port in one cycle, and the
-       release aims at the codeword of the terminate block. Not built: verdicts on an FEC port
-       come from the FCS alone and never wait for a syndrome.
-     - None yet
+       release aims at the codeword of the terminate block.
+     - ``fec_settle_burst`` (400 frames of 64 bytes in 76 codewords, up to 7 terminates in one
+       codeword, 25 frames whose FCS ends a codeword, every order whole and PENDING_ABORTS at 0),
+       ``ord_settle_fec_release``, ``mac_rx_fec``
    * - 39
      - Line A leads. One symbol error changes a price inside an accepted 1,500-byte packet. The
        book is written with the wrong price, the range is tainted, and the corrected copies are
@@ -475,8 +476,10 @@ event and the replay, are not yet in the design.
      - A cancelled message's book write is kept and its range reported as tainted, as for a bad
        FCS, because data is used before correction. Every later codeword is to be corrected
        before it is read until the reader is back at the write point.
-     - ``fec_symbol_errors``: symbol errors on an FEC feed port give the orders and rejects of a
-       bad FCS, with every check of the reference model
+     - ``fec_cancel_single``: single symbol errors in accepted packets are cancelled, their ranges
+       tainted and their orders aborted or reported as the reference model predicts.
+       ``fec_symbol_errors`` for errors in data and parity. The correction of later codewords
+       before they are read is not built.
    * - 40
      - With 64-byte frames at minimum gap, a replay that reads one word per cycle and drops
        idle-only blocks never shrinks its backlog, so the port stays late for the whole burst.
@@ -492,7 +495,9 @@ event and the replay, are not yet in the design.
      - Every nonzero syndrome is to rewind from the earlier of the codeword's first block and the
        first block of the earliest frame that touched it. Not built: the frame is lost and counted
        only as a corrected or uncorrectable codeword.
-     - ``pcs_rx_fec_errors`` checks the counters for errors in a start block
+     - ``fec_start_errors`` checks that a frame made from idle is cancelled, that an ACK in it
+       leaves SND_UNA alone and that a frame whose start was destroyed is lost as the model
+       predicts. The rewind is not built.
    * - 42
      - The transmit encoder adds about 6 cycles to a 22-cycle 25G path, and the parity position
        and the marker slot push the spread past 3.
@@ -500,5 +505,5 @@ event and the replay, are not yet in the design.
      - The requirements' targets apply to ports with FEC off. FEC ports have their own targets: 30
        cycles and a spread of 7 with a 25G FEC order port, and 2 cycles above the same pairing
        with a spread of 3 for an FEC feed port.
-     - ``fec_latency_order`` and ``fec_latency_feed`` (a few hundred triggers), 10,000 triggers
-       in ``make test-long`` not yet run
+     - ``fec_latency_order`` and ``fec_latency_feed`` (a few hundred triggers). The 10,000-trigger
+       runs of ``make test-long`` have not finished

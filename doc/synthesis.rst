@@ -141,11 +141,11 @@ period, and levels count the cells between the launch and capture points of the 
      - ``rx_rate_25g`` through the mode multiplexer to ``u_decode.entry``
    * - dzh_mac_rx
      - ``g_port[0]``
-     - 10,693
-     - 1,434
-     - 1,563.0
-     - 19
-     - ``line.beat`` input to ``close_tags``
+     - 11,815
+     - 1,604
+     - 1,579.6
+     - 18
+     - ``line.beat`` input to ``crc_partial``
    * - dzh_parse
      - ``g_port[0]``
      - 24,739
@@ -183,10 +183,10 @@ period, and levels count the cells between the launch and capture points of the 
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 391,508
-     - 57,859
-     - 592.5
-     - 30
+     - 478,001
+     - 67,935
+     - 404.1
+     - 33
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -197,11 +197,11 @@ period, and levels count the cells between the launch and capture points of the 
      - ``tx.abort_req`` input to ``g_fec.u_fec.hold``
    * - dzh_host
      - ``u_host``
-     - 139,498
-     - 30,499
-     - 1,934.2
-     - 12
-     - ``tbl.rsp`` input to ``u_tbl.staging``
+     - 152,828
+     - 31,770
+     - 1,957.0
+     - 22
+     - ``u_slow.g_port[1].u_port.in_settle`` to ``frames``
    * - dzh_ts
      - ``u_ts_unit``
      - 7,459
@@ -212,6 +212,15 @@ period, and levels count the cells between the launch and capture points of the 
 
 Area includes the fakeram macros at their Liberty area.
 
+The dzh_mac_rx, dzh_ord and dzh_host rows were measured by ``make synth-<unit>`` after the cancel
+and settle path of the RS-FEC ports was added (waiting verdicts, settle events and the release on
+FEC feed ports). They took the units from 10,693 cells and 1,563.0 ps, 397,441 cells and 578.3 ps,
+and 139,498 cells and 1,934.2 ps to the figures above, and the dzh_host run took 20 minutes on a
+loaded machine. dzh_ord grew by a fifth, mostly from the 16-bit range check of the settle on each
+of the 256 verdict table entries, the settle check on every pending order and the queue of waiting
+order port segments. dzh_pcs_rx and dzh_feed were not synthesized again after that change, so
+their rows predate the codeword marks of dzh_pcs_rx and the settle slots of dzh_feed.
+
 The dzh_pcs_tx row was measured by ``make synth-pcs_tx`` after the RS-FEC transmit path was added,
 which took the unit from 17,042 cells and 1,721.9 ps to the figures above. The dzh_pcs_rx row was
 measured by ``make synth-pcs_rx`` after the RS-FEC receive path was added
@@ -219,24 +228,19 @@ measured by ``make synth-pcs_rx`` after the RS-FEC receive path was added
 the unit from 21,368 cells and 1,604.5 ps to the figures above. The decoder alone, synthesized
 with the same script and timed with ``syn/sta.tcl``, has 16,633 cells and 2,153.3 ps of slack over
 18 levels, from the Chien search's root flags to the root positions. The rows of dzh_mac_rx,
-dzh_parse, dzh_book, dzh_host and dzh_ts were measured on the RTL of release 1.0 by
-``make synth-<unit>``, run one at a time on four shared cores. The dzh_host row is from a second run after the slow-path row queue fix, which changed
-it by 855 cells and 0.1 ps. The book run took 5.6 minutes with a peak of 0.66 GB, including the
+dzh_parse, dzh_book and dzh_ts were measured on the RTL of release 1.0 by
+``make synth-<unit>``, run one at a time on four shared cores. The book run took 5.6 minutes with a peak of 0.66 GB, including the
 elaboration of the whole design that the later runs reused. The host run took 6.1 minutes with a
 peak of 0.77 GB, the dzh_ts run 22 s with 0.50 GB and the dzh_mac_rx run 63 s with 0.52 GB.
 The release 1.0 runs of dzh_pcs_rx, dzh_parse and dzh_pcs_tx took 110 s, 217 s and 139 s, each
 with a peak of about 0.5 GB in its largest process, and gave the same figures as the synthesis runs made for their
 layouts (see Layout). The peaks of the first four runs are summed over the processes of a run.
-In the host row, ``u_tbl.staging`` is the table write data, whose flops drive ``tbl.req``
-directly.
-
 The dzh_feed row was measured by ``make synth-feed`` on the unit sources of release 1.0, after the
-line's take became one bit wide with the read position worked out ahead of it. The dzh_ord row is
-the instance timed alone in the link of the release 1.0 RTL under Whole design, which synthesizes
-it as ``make synth-ord`` does. With the release rule for FEC order ports, ``make synth-ord`` gave
-397,441 cells and 578.3 ps over 29 levels on the same ``risk.order`` to ``risk.tx_start`` path.
+line's take became one bit wide with the read position worked out ahead of it. Before the cancel path, the release rule for FEC order ports had taken ``make synth-ord`` from
+391,508 cells and 592.5 ps to 397,441 cells and 578.3 ps over 29 levels on the same ``risk.order``
+to ``risk.tx_start`` path.
 
-dzh_ord keeps a combinational path of 30 levels from its ``risk`` inputs back to
+dzh_ord keeps a combinational path of 33 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
 
 dzh_trig registers the decision fields that fan out across the risk checks in 12 copies, and the

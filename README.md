@@ -137,8 +137,15 @@ known issues (10G back-to-back host frames and the test aims missed at some seed
   every codeword and decodes up to 7 symbol errors for the FEC counters and the high symbol error
   state. The transmit side transcodes, inserts the codeword marker and encodes RS(528,514) at 8
   symbols per cycle, and an abortable order on an FEC order port is released against the send of
-  the transcoded block that holds its last FCS block. Received data is passed on uncorrected, so
-  the FCS alone decides a frame's verdict (see RS-FEC receive under known issues).
+  the transcoded block that holds its last FCS block.
+- Cancel on RS-FEC receive. Data is used before its codeword is checked. The line stream carries
+  codeword ends and syndrome checks through the RX FIFO, dzh_mac_rx gives the frames of an FEC port
+  waiting verdicts, and one settle event per checked codeword settles every waiting frame of the
+  port in one cycle, good or cancelled with VERDICT_CANCEL. The feed's packet records, dzh_ord's
+  verdict table, pending orders and order port segments, and the host slow path apply it to the
+  range, and an abortable order triggered from an FEC feed port is released against the settle
+  of the codeword that holds its trigger frame's terminate. A cancelled frame is lost, because the
+  codeword buffer and the corrected replay are not built (see RS-FEC receive under known issues).
 
 ## Measured results
 
@@ -177,6 +184,12 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | FEC counters under symbol errors | 21 corrected codewords with 51 symbols and 11 uncorrectable in the RX PCS testbench, 15 with 52 symbols and 9 uncorrectable at the top level, each as the model decoder counts | `pcs_rx_fec_errors`, `fec_symbol_errors` |
 | TX PCS in FEC mode | 1,909 frames decoded and checked, 153 of them aborted, 920 codewords checked by reedsolo, first beat to start commit 4 to 10 cycles | `pcs_tx_fec` |
 | Abort on an FEC order port | frames ending in T0 to T7 aborted with an error block 19 to 22 cycles after the trigger's last byte, an idle block before the next start, and the order queued behind leaving whole | `fec_abort_group` |
+| Cancel and settle at the top level | 400 frames of 64 bytes in 76 codewords of a 25G FEC feed, up to 7 terminates in one codeword and 25 frames whose FCS ends a codeword, every abortable order whole; single parity and data symbol errors: 3 of 9 frames cancelled with their orders and ranges as the model predicts; errors that make a frame from idle or destroy a start on a feed and an order port: 2 cancelled on each, an ACK in a cancelled frame ignored; 13 of 32 frames cancelled under random errors with 11 corrected codewords and 4 uncorrectable; waiting frames cancelled at rx_rst and core_rst | `fec_settle_burst`, `fec_cancel_single`, `fec_start_errors`, `fec_cancel_counters`, `fec_cancel_reset` |
+| Waiting verdicts and settle events in dzh_mac_rx | 1,325 waiting verdicts, 692 VERDICT_CANCEL, settles 943 good, 234 cancelled and 54 after a break of the codeword stream, CANCELLED 1,001, each as the testbench model predicts | `mac_rx_fec` |
+| Codeword marks of the RX PCS | every codeword end and syndrome check against the testbench's codeword model at +100 and -200 ppm, the check at most 3 cycles after the codeword's last beat (limit 6) | `pcs_rx_fec_marks_p100`, `pcs_rx_fec_marks_m200` |
+| Release on an FEC feed port | 204 abortable orders released in the cycle the testbench model gives, 23 cancels aborted in flight, PENDING_ABORTS 0 | `ord_settle_fec_release` |
+| TX PCS in FEC mode, marker positions and lengths | SPACING 4 to 64 with all 18 marker-position bins on both ports (9,802 frames), SPACING 1,024 with 3 markers per port (10,561 frames), every length from 60 to 1,514 bytes (2,970 frames) and host-frame lengths (2,460 frames), each codeword checked against the model encoder | `pcs_tx_fec_marker_sweep`, `pcs_tx_fec_spacing1024`, `pcs_tx_fec_lengths`, `pcs_tx_fec_host` |
+| Slow-path row queue (design review row 37) | 300 frames at 25G each followed five characters later by a runt of 1 to 5 bytes, every slow-path record matched; on a copy of the RTL with the fix reverted it fails with 11 wrong last rows | `host_slow_runt_25g` |
 | Session host frames beside orders and raw frames, with window and wrong-port refusals, holds and exchange ACKs | 238 orders, 280 session frames sent, 72 refused, 27 releases and 22 ACKs at 25G/25G, and 246, 281, 72, 27 and 22 at 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25`, `host_frames_mixed_f25o10` |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
@@ -243,23 +256,24 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | `make synth-risk` now meets the clock by 359.4 ps, 59.4 ps above the 300 ps margin, with the decision fields in 12 copies (Synthesis and timing, Results). ABC still buffers one tag copy bit with 12 BUFx2 cells, and this figure has moved by more than 100 ps with unrelated changes before, so the margin is thin. The link of dzh_trig, dzh_risk and dzh_ord has not been run on this RTL. |
-| dzh_ord size | 391,508 cells and 592.5 ps when timed alone on this release's RTL (Synthesis and timing, Whole design), smaller than before the host TX buffers moved into one RAM (444,613) but still larger than a feed unit. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
+| dzh_ord size | 478,001 cells and 404.1 ps when timed alone (`make synth-ord`) with the settle events of the RS-FEC ports, a fifth more than the 397,441 cells before them, mostly for the range check of a settle on each of the 256 verdict table entries. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
 | Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
-| Test aims missed at some seeds | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) found seeds at which a test misses its own aim while every checked value matches the model. The stimulus of `risk_random`, `large_random` and `host_frames_all_ports` was changed so that they reach their aims at the seeds found, and the following still miss theirs. They run in `make test` as `<test>_seed<N>` and are listed in `dv/lists/*.known`: `book_host_traffic` and `book_host_traffic_small` at seeds 29, 42, 54 and 57 (no state write meets a message in flight), `large_random` at seed 18 (no reject with REJ_SESSION_KILL), and `host_tbl_timeout` at seed 30, where the testbench's random AXI4-Lite stalls make the command write and the status read take 44 cycles against a TBL_TIMEOUT of 28, so the engine has already timed out, as specified, when the test expects BUSY. |
+| Test aims at seeds of the sweep | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) had found seeds at which a test missed its own aim while every checked value matched the model. The stimulus of `book_host_traffic`, `book_host_traffic_small`, `large_random` and `host_tbl_timeout` was changed, not their checks, and their `_seed<N>` runs in `make test` now pass and left the known lists. Beyond `make test` the new stimulus was run at seeds 1 to 12 for the book and host tests and at seeds 1, 2 and 7 for `large_random` only. `large_random_seed18` took 916 s on the loaded machine, just over the 900 s limit of `make test`, and passed with a longer limit. |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` accepts a start from one cycle before to three cycles after the range that the release formula gives over the possible arrival cycles and TX gearbox waits (one cycle of clock crossing each way and up to two of rx_bytes latency), not the exact cycle. The exact cycle is checked by `ord_release` in the order unit testbench. The start after an abort follows exactly one idle block only at 10G at the top level. The 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write would not be found, so the order would keep VSTATE_PENDING: an abortable order would be aborted at its release, and an immediate order's log records would wait for a verdict that has already passed. The interface specification (Trigger verdict state) places this beyond the decision pipeline, because 64 frames last over 500 cycles even at 25G. No test reaches it, and no proof covers the bound. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Eleven blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection and AXI4-Lite, and the dzh_trig rule evaluator. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route and was stopped, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Eleven blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection and AXI4-Lite, and the dzh_trig rule evaluator. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
-| RS-FEC receive without cancel or replay | The receive side of an FEC port passes data on as it arrives and does not apply the decoder's corrections. There is no cancel on a nonzero syndrome, no settle event, no codeword buffer and replay, and no bypass-correction bit, so a frame that a symbol error touched is judged by its FCS alone: it is lost when the FCS fails, and the counters CANCELLED, REWINDS and cycles behind do not exist. Review rows 38, 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open. |
+| RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the codeword buffer, the reader's rewind and corrected replay and the bypass-correction bit are not built, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The counters REWINDS and cycles behind do not exist. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
 | RS-FEC details taken from secondary sources | The codeword marker pattern, the transcoding of scrambled blocks with the restored nibble, the bit order of the symbols and the marker thresholds were taken from public application notes and are stated in the interface specification (RS-FEC links). They were not checked against the text of IEEE 802.3 Clauses 91 and 108, so a link partner that follows the standard may not interoperate. The testbench's own encoder and decoder follow the same statements, and reedsolo checks only the Reed-Solomon arithmetic. |
-| RS-FEC test that fails | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. The RX PCS counts of the port are clean, so the abort decision or the model's verdict of the frame that the mode change cuts is suspected. It has not been traced. |
+| RS-FEC tests that fail | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. It has not been traced. `pcs_tx_fec_mode_change`, listed in `dv/lists/pcs_tx.known`, clears and sets CTRL.FEC 22 times each way under back-to-back traffic: in 4 of 22 clears the codeword is cut one or two words after a frame's `end_commit`, so the rest of that frame is never sent, and one clear leaves two blocks that the testbench cannot descramble. The TX mode change therefore does not wait for the last transcoded block of a frame to leave. It has not been fixed. On two cores `fec_mode_change` also ran past the 900 s limit of `make test`, which leaves it without coverage data and fails `make coverage`. |
 | Errored blocks at an FEC relock | In `pcs_rx_fec_align_restart`, which clears and sets CTRL.FEC 24 times while the line keeps sending codewords, ERRORED_BLOCKS rose by 23, about one per relock, although the specification counts only invalid blocks received in lock. The test does not check that counter, and the cause has not been traced. |
-| RS-FEC long runs and layout | The 10,000-trigger latency runs with FEC ports (`dv/lists/long/top_fec_long.tests`) and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. |
-| CI time on two cores | `taskset -c 0,1 bash .ci/run` on a clean clone took 73.5 minutes (133 CPU-minutes) against an aim of 60, with the other cores loaded, after two attempts. `make test` took 60.4 minutes of it, and its builds of 26 testbenches with coverage and runs of 245 tests came to about 111 CPU-minutes, so two cores cannot reach 60 minutes without a test leaving `make test`. That two-core run predates 42 tests added since (`make test` now runs 287), and it has not been repeated. The last clean-clone `bash .ci/run` with all eight cores of an otherwise idle machine passed in 13.8 minutes (`make test` 635 s, runs 2,238 s summed). |
+| RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), only `fec_latency_order_f25o25_10k` and `fec_latency_order_f10o25_10k` were started, on a machine loaded eightfold. Their first halves, with FEC off, gave 21 to 22 and 20 to 21 cycles, spread 1. Their FEC halves had not finished after two hours, when the runs were stopped, and are not reported, and the other three runs and line rate with 20,000 frames per port in FEC mode were not started. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. |
+| CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with an empty HOME and the other six cores loaded by other work, spent 123.3 minutes in `make test` alone: 42.1 minutes of testbench builds with coverage and 162 CPU-minutes of runs for 320 tests (308 passed, 12 known). `make coverage` then failed, because `fec_mode_change`, a known failure, ran past its 900 s limit and left no coverage data, and the run was stopped there. Before it, 287 tests had taken 73.5 minutes for the whole run. Two cores cannot meet the aim unless the longest tests (`large_random` 531 CPU-seconds, `fec_core_reset`, `top_latency_10g`, `fec_latency_order`, `fec_order_traffic` and `large25_latency_pairs_100` at 220 to 250 each) move to `make test-long`, which has not been done. |
+| RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those that meet sign-off or stop in clock tree synthesis (see Layout of the large units), and `make synth` on the whole large build (see Whole design not timed). |

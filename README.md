@@ -38,13 +38,19 @@ known issues with its figure and reason.
 | Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and five blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
-issues), the decision field copies that give dzh_risk its margin, and more layout blocks. The
-table above gives the figures of the release itself. The figures of the later work are under
-Measured results. The last clean-clone `bash .ci/run` with an empty HOME, on the RTL of this work,
-passed in 32.3 minutes on eight cores that other runs shared for its first minutes: lint and elab of
-both builds, 308 tests passed and none failed with 12 known, 97.0 % of lines and 96.9 % of
-branches, 66 of 68 bins, 19 proofs, and 34 of 36 mutants killed with 1 shown equivalent and 1
-waived. Its commits after that run change documents and a proof comment only.
+issues), with the cancel of frames on a nonzero syndrome and its settle events, the decision field
+copies that give dzh_risk its margin, and more layout blocks. The table above gives the figures of
+the release itself. The figures of the later work are under Measured results. The last
+clean-clone `bash .ci/run` with an empty HOME, on the RTL of this work (57e3d48), passed lint and
+elab of both builds and `make test` with 343 tests passed, none failed and 3 known, in 48.4
+minutes of a partly loaded machine. Its `make coverage` then failed, because the known failure
+`fec_mode_change` ran past the 900 s limit of a test and left no coverage data, so its proofs and
+mutants did not finish. That test's cycle watchdog was lowered so that it ends within the limit
+(see RS-FEC tests that fail), and the known list lost the five cancel tests and
+`fec_symbol_errors`, which now pass. A run of `make mutants` on its own was stopped when it had
+filled the disk, with the rows it had reached killed or waived, so the proofs and the mutant
+table were not run on the final RTL, and the whole of `.ci/run` has not been run again on the final
+commit.
 
 ## Documents
 
@@ -271,7 +277,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the codeword buffer, the reader's rewind and corrected replay and the bypass-correction bit are not built, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The counters REWINDS and cycles behind do not exist. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
 | RS-FEC details taken from secondary sources | The codeword marker pattern, the transcoding of scrambled blocks with the restored nibble, the bit order of the symbols and the marker thresholds were taken from public application notes and are stated in the interface specification (RS-FEC links). They were not checked against the text of IEEE 802.3 Clauses 91 and 108, so a link partner that follows the standard may not interoperate. The testbench's own encoder and decoder follow the same statements, and reedsolo checks only the Reed-Solomon arithmetic. |
-| RS-FEC tests that fail | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. It has not been traced. `pcs_tx_fec_mode_change`, listed in `dv/lists/pcs_tx.known`, clears and sets CTRL.FEC 22 times each way under back-to-back traffic: in 4 of 22 clears the codeword is cut one or two words after a frame's `end_commit`, so the rest of that frame is never sent, and one clear leaves two blocks that the testbench cannot descramble. The TX mode change therefore does not wait for the last transcoded block of a frame to leave. It has not been fixed. On two cores `fec_mode_change` also ran past the 900 s limit of `make test`, which leaves it without coverage data and fails `make coverage`. |
+| RS-FEC tests that fail | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. It has not been traced. `pcs_tx_fec_mode_change`, listed in `dv/lists/pcs_tx.known`, clears and sets CTRL.FEC 22 times each way under back-to-back traffic: in 4 of 22 clears the codeword is cut one or two words after a frame's `end_commit`, so the rest of that frame is never sent, and one clear leaves two blocks that the testbench cannot descramble. The TX mode change therefore does not wait for the last transcoded block of a frame to leave. It has not been fixed. With the model that holds the frames of FEC ports for their settle, `fec_mode_change` ran past the 900 s limit of `make test` on two cores and again on eight loaded cores, which left it without coverage data and failed `make coverage`. Its cycle watchdog was therefore lowered from 600,000 to 100,000 cycles, so it now ends by the watchdog before the order errors above show, and still fails. |
 | Errored blocks at an FEC relock | In `pcs_rx_fec_align_restart`, which clears and sets CTRL.FEC 24 times while the line keeps sending codewords, ERRORED_BLOCKS rose by 23, about one per relock, although the specification counts only invalid blocks received in lock. The test does not check that counter, and the cause has not been traced. |
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), only `fec_latency_order_f25o25_10k` and `fec_latency_order_f10o25_10k` were started, on a machine loaded eightfold. Their first halves, with FEC off, gave 21 to 22 and 20 to 21 cycles, spread 1. Their FEC halves had not finished after two hours, when the runs were stopped, and are not reported, and the other three runs and line rate with 20,000 frames per port in FEC mode were not started. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. |
 | CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with an empty HOME and the other six cores loaded by other work, spent 123.3 minutes in `make test` alone: 42.1 minutes of testbench builds with coverage and 162 CPU-minutes of runs for 320 tests (308 passed, 12 known). `make coverage` then failed, because `fec_mode_change`, a known failure, ran past its 900 s limit and left no coverage data, and the run was stopped there. Before it, 287 tests had taken 73.5 minutes for the whole run. Two cores cannot meet the aim unless the longest tests (`large_random` 531 CPU-seconds, `fec_core_reset`, `top_latency_10g`, `fec_latency_order`, `fec_order_traffic` and `large25_latency_pairs_100` at 220 to 250 each) move to `make test-long`, which has not been done. |

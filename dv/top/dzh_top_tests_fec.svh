@@ -242,6 +242,7 @@ endfunction
 task automatic test_fec_latency();
   int triggers;
   int ppm;
+  int plain;
   string where;
   bit feed_side;
   int ports[$];
@@ -253,6 +254,8 @@ task automatic test_fec_latency();
   read_pairs(feed_side ? "f25o25,f25o10" : "f25o25,f10o25");
   if (!$value$plusargs("triggers=%d", triggers)) triggers = 200;
   if (!$value$plusargs("ppm=%d", ppm)) ppm = 100;
+  if (!$value$plusargs("plain=%d", plain)) plain = 1;
+  if (feed_side && !plain) tb_error("an FEC feed port is measured against the pairing without FEC");
   for (int p = 0; p < NUM_PORTS; p++) rx_ppm[p] = real'((p % 2 == 0) ? ppm : -ppm);
   set_pair_rates(pair_feed[0], pair_order[0]);
   setup_venue0(200, 2);
@@ -275,7 +278,7 @@ task automatic test_fec_latency();
   else order_ports(ports);
 
   foreach (pair_feed[k]) begin
-    longint plain_low, plain_high, low, high;
+    longint plain_low = 0, plain_high = 0, low, high;
     int limit, spread_limit;
     if (k > 0) begin
       set_modes(ports, 1, 0);
@@ -284,13 +287,15 @@ task automatic test_fec_latency();
     if (feed_side ? !feed_25g : !order_25g)
       tb_error($sformatf("%s: the RS-FEC side must run at 25G", pair_name()));
 
-    // the pairing without FEC
-    latency.delete();
-    send_triggers(triggers);
-    wait_quiet(3000);
-    wait_settled(200);
-    latency_range(plain_low, plain_high);
-    pair_latency(latency_limit(), 3, triggers);
+    // the pairing without FEC, which an order-side run may leave out
+    if (plain) begin
+      latency.delete();
+      send_triggers(triggers);
+      wait_quiet(3000);
+      wait_settled(200);
+      latency_range(plain_low, plain_high);
+      pair_latency(latency_limit(), 3, triggers);
+    end
 
     set_modes(ports, 1, 1);
     latency.delete();
@@ -300,9 +305,13 @@ task automatic test_fec_latency();
     latency_range(low, high);
     limit = feed_side ? latency_limit() + 2 : 30;
     spread_limit = feed_side ? 3 : 7;
-    $display("FEC_LATENCY %s, FEC on the %s side, SPACING %0d: min=%0d max=%0d spread=%0d cycles, without FEC min=%0d max=%0d spread=%0d, %0d samples",
-             pair_name(), where, fec_spacing, low, high, high - low, plain_low, plain_high,
-             plain_high - plain_low, latency.size());
+    if (plain)
+      $display("FEC_LATENCY %s, FEC on the %s side, SPACING %0d: min=%0d max=%0d spread=%0d cycles, without FEC min=%0d max=%0d spread=%0d, %0d samples",
+               pair_name(), where, fec_spacing, low, high, high - low, plain_low, plain_high,
+               plain_high - plain_low, latency.size());
+    else
+      $display("FEC_LATENCY %s, FEC on the %s side, SPACING %0d: min=%0d max=%0d spread=%0d cycles, %0d samples",
+               pair_name(), where, fec_spacing, low, high, high - low, latency.size());
     pair_latency(limit, spread_limit, triggers);
     if (feed_side && latency.size() > 0 && high > plain_high + 2)
       tb_error($sformatf("%s: latency %0d cycles with an FEC feed port, %0d without",

@@ -262,10 +262,40 @@ The latency from the first beat, taken while the port is idle, to ``start_commit
 cycles, and up to 10 cycles when the marker comes first.
 
 FEC_CODEWORDS counts the codewords whose last word was sent and FEC_MARKERS those sent with the
-marker. A change of CTRL.FEC, or of CTRL.RATE while CTRL.FEC is set, takes effect at the next
-frame boundary, when no block of a frame is held. A change of CTRL.RATE with CTRL.FEC clear takes
-effect at once, as the Rate part of the TX PCS states. The first word in FEC mode begins a
-codeword with the marker, and the codeword in progress when FEC mode ends is cut.
+marker.
+
+A change of CTRL.FEC, or of CTRL.RATE while CTRL.FEC is set, takes effect at the next frame
+boundary, once every block of the last frame, its terminate block and the idle or remote fault
+block after it are on the wire. A change of CTRL.RATE with CTRL.FEC clear takes effect at once,
+as the Rate part of the TX PCS states.
+
+Let the write that changes the mode be taken in cycle w. The switch cycle D is the first cycle
+after w in which the path that sends meets the condition below for its mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Mode left
+     - Condition in cycle D
+   * - 64B/66B
+     - The terminate block of the last frame and the block after it were loaded into the gearbox
+       before D, and no start block is loaded in D.
+   * - FEC
+     - No block waits in the group, and no start block is taken into it in D. The transcoded
+       block that holds the last frame's terminate block has its last bit in the word formed in
+       D or in an earlier word. When the terminate block is the last block of its group, so has
+       the next transcoded block, which begins with the idle block after it.
+
+The word formed in D, on ``tx_word`` in cycle D + 1, is the last word of the old mode, and the
+first word of the new mode is on ``tx_word`` in cycle D + 2. A frame whose start block was not
+loaded or taken into a group by D is sent in the new mode. The first word in FEC mode begins a
+codeword with the marker, and the codeword in progress when FEC mode ends is cut after the word
+formed in D. The first word in 64B/66B mode begins a block, because the gearbox buffer is kept
+empty while FEC mode lasts. Both paths start their scrambler from all ones when they take over the
+line, so the first block after a change is scrambled from that state in either direction. Each
+path keeps its gap count over its own blocks, so the gap across a change is only known to hold the
+idle block after the terminate. The far end loses block or alignment lock at every change.
 
 Resets and mode changes
 ^^^^^^^^^^^^^^^^^^^^^^^

@@ -154,7 +154,9 @@ When the queue is empty, or its head is a start block that the gap does not yet 
 gearbox loads an idle or remote fault block made on the spot. At 25G, when a start block is the
 only block in the queue in a cycle with two loads, an idle block is loaded first and the start
 block second, because the first data block is not in the queue yet. The gearbox starts empty at
-reset, so the first word it forms starts a block. Reset sets every bit of the scrambler state to
+reset, so the first word it forms starts a block. While RS-FEC mode lasts, its buffer is kept
+empty and its scrambler at all ones, so the first word after that mode also starts a block
+(RS-FEC links, Transmit). Reset sets every bit of the scrambler state to
 one. A self-synchronizing descrambler does not need that, but it keeps every bit of ``tx_word``
 defined from the first word after reset.
 

@@ -18,6 +18,7 @@ module dzh_pcs_tx
   logic                                             fec;
   logic                                             fec_active;
   logic                                             fec_wanted;
+  logic                                             mode_change;
   logic                                             fec_shown;
   logic                                             start_commit;
   logic                                             end_commit;
@@ -33,7 +34,7 @@ module dzh_pcs_tx
   logic                                             gbx_end_commit;
   logic                                             gbx_end_aborted;
   logic                              [         1:0] gbx_underrun;
-  logic                                             gbx_in_frame;
+  logic                                             gbx_frame_pending;
 
   // rs-fec path
   logic                              [         1:0] fec_pop_count;
@@ -61,21 +62,23 @@ module dzh_pcs_tx
   assign pop_count = gbx_pop_count | fec_pop_count;
 
   dzh_pcs_tx_gbx u_gbx (
-      .clk         (clk),
-      .rst         (rst),
-      .rate_25g    (HAS_25G && rate),
-      .head        (head),
-      .head_valid  (gbx_head_valid),
-      .pop_count   (gbx_pop_count),
-      .abort_req   (tx.abort_req[PORT]),
-      .local_fault (tx.rx_link[PORT].local_fault),
-      .fcs_waiting (gbx_fcs_waiting),
-      .word        (gbx_word),
-      .start_commit(gbx_start_commit),
-      .end_commit  (gbx_end_commit),
-      .end_aborted (gbx_end_aborted),
-      .underrun    (gbx_underrun),
-      .in_frame    (gbx_in_frame)
+      .clk          (clk),
+      .rst          (rst),
+      .rate_25g     (HAS_25G && rate),
+      .restart      (fec_active),
+      .hold_start   (mode_change),
+      .head         (head),
+      .head_valid   (gbx_head_valid),
+      .pop_count    (gbx_pop_count),
+      .abort_req    (tx.abort_req[PORT]),
+      .local_fault  (tx.rx_link[PORT].local_fault),
+      .fcs_waiting  (gbx_fcs_waiting),
+      .word         (gbx_word),
+      .start_commit (gbx_start_commit),
+      .end_commit   (gbx_end_commit),
+      .end_aborted  (gbx_end_aborted),
+      .underrun     (gbx_underrun),
+      .frame_pending(gbx_frame_pending)
   );
 
   if (HAS_25G) begin : g_fec
@@ -103,6 +106,7 @@ module dzh_pcs_tx
         .clk          (clk),
         .rst          (rst),
         .active       (fec_active),
+        .hold_start   (mode_change),
         .spacing      (spacing),
         .head         (head),
         .head_valid   (fec_head_valid),
@@ -143,17 +147,19 @@ module dzh_pcs_tx
   assign tx.end_commit[PORT] = end_commit;
   assign tx.end_aborted[PORT] = end_aborted;
 
-  // The mode changes only between frames of the path that sends, with no block of a frame held.
-  // The word follows a cycle later, because both paths register their words.
+  // The mode changes between frames of the path that sends, once the last frame's blocks and the
+  // idle block after its terminate are in the words formed. The next start block waits for the
+  // change, so back-to-back frames cannot put it off. The word follows a cycle later, because
+  // both paths register their words.
   assign fec_wanted = HAS_25G && rate && fec;
+  assign mode_change = fec_active != fec_wanted;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fec_active <= 1'b0;
       fec_shown  <= 1'b0;
     end else begin
-      if (fec_active != fec_wanted &&
-          (fec_active ? fec_idle : !gbx_in_frame && gbx_pop_count == '0)) begin
+      if (mode_change && (fec_active ? fec_idle : !gbx_frame_pending)) begin
         fec_active <= fec_wanted;
       end
       fec_shown <= fec_active;

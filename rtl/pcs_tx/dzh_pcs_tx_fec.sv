@@ -5,6 +5,7 @@ module dzh_pcs_tx_fec
     input  logic                              clk,
     input  logic                              rst,
     input  logic                              active,
+    input  logic                              hold_start,
     input  logic              [SPACING_W-1:0] spacing,
     input  dzh_pcs_tx_entry_t [          1:0] head,
     input  logic              [          1:0] head_valid,
@@ -165,7 +166,7 @@ module dzh_pcs_tx_fec
     gap_a  = gap;
     if (!sending && head_valid[0]) begin
       if (head[0].start) begin
-        take_a = start_pos < 3'(GROUP);
+        take_a = !hold_start && start_pos < 3'(GROUP);
         pos_a = start_pos;
         gap_a.in_frame = 1'b1;
         gap_a.gap_need = 2'd0;
@@ -186,7 +187,6 @@ module dzh_pcs_tx_fec
   end
 
   assign pop_count = 2'(take_a) + 2'(take_b);
-  assign idle = filled == '0 && !gap.in_frame && !take_a;
 
   // last fcs block and start block in the group
   logic [GROUP-1:0] held;
@@ -202,6 +202,18 @@ module dzh_pcs_tx_fec
       group_start |= held[k] && group[k].start;
     end
   end
+
+  // Frame bits still in the buffer, counted from the newest transcoded block that carries a block
+  // of a frame or the idle block after a terminate. The mode may change only once they are sent.
+  logic              idle_owed;
+  logic              frame_group;
+  logic [BITS_W-1:0] frame_bits;
+  logic              frame_sent;
+
+  assign frame_group = sending && (filled != '0 || gap.in_frame || idle_owed);
+  assign frame_sent = frame_bits == '0 || slot == PARITY_SLOT ||
+      (message_slot && frame_bits <= WORD_BITS);
+  assign idle = filled == '0 && !gap.in_frame && !take_a && !idle_owed && frame_sent;
 
   assign fcs_waiting = active && !rst && ((head_valid[0] && head[0].last_fcs) ||
                                           (head_valid[1] && head[1].last_fcs) || group_fcs);
@@ -307,6 +319,8 @@ module dzh_pcs_tx_fec
       filler <= '0;
       gap <= '0;
       abort_pending <= 1'b0;
+      idle_owed <= 1'b0;
+      frame_bits <= '0;
       start_pipe <= '0;
       start_commit <= 1'b0;
       end_commit <= 1'b0;
@@ -334,8 +348,17 @@ module dzh_pcs_tx_fec
         word <= parity_rest;
       end
 
+      if (frame_group) begin
+        frame_bits <= hold_bits + XBLOCK_BITS - WORD_BITS;
+      end else if (frame_sent) begin
+        frame_bits <= '0;
+      end else begin
+        frame_bits <= frame_bits - WORD_BITS;
+      end
+
       // group taken into this slot's transcoded block
       if (sending) begin
+        idle_owed <= held[GROUP-1] && group[GROUP-1].ends;
         scrambler <= scrambled[GROUP-1][63:6];
         filled <= '0;
         filler <= '0;

@@ -5,6 +5,8 @@ module dzh_pcs_tx_gbx
     input  logic                             clk,
     input  logic                             rst,
     input  logic                             rate_25g,
+    input  logic                             restart,
+    input  logic                             hold_start,
     input  dzh_pcs_tx_entry_t [         1:0] head,
     input  logic              [         1:0] head_valid,
     output logic              [         1:0] pop_count,
@@ -16,7 +18,7 @@ module dzh_pcs_tx_gbx
     output logic                             end_commit,
     output logic                             end_aborted,
     output logic              [         1:0] underrun,
-    output logic                             in_frame
+    output logic                             frame_pending
 );
 
   localparam int NARROW_W = 32;
@@ -35,6 +37,7 @@ module dzh_pcs_tx_gbx
   logic              [       6:0] hold_bits;
   logic              [      57:0] scrambler;
   gap_state_t                     state;
+  logic                           idle_owed;
   logic                           abort_pending;
 
   logic                           load_one;
@@ -65,8 +68,8 @@ module dzh_pcs_tx_gbx
 
   // a start block alone in a two-load cycle goes second, because its first data block is one
   // cycle behind it
-  assign take_a = load_one && head_valid[0] &&
-      (!head[0].start || (state.gap_need == 2'd0 && (!load_two || head_valid[1])));
+  assign take_a = load_one && head_valid[0] && (!head[0].start ||
+      (!hold_start && state.gap_need == 2'd0 && (!load_two || head_valid[1])));
 
   always_comb begin
     if (take_a) begin
@@ -81,7 +84,8 @@ module dzh_pcs_tx_gbx
   assign state_a = advance(state, take_a, head[0].start, head[0].ends, head[0].term_bytes);
   assign next_entry = take_a ? head[1] : head[0];
   assign next_valid = take_a ? head_valid[1] : head_valid[0];
-  assign take_b = load_two && next_valid && (!next_entry.start || state_a.gap_need == 2'd0);
+  assign take_b = load_two && next_valid &&
+      (!next_entry.start || (!hold_start && state_a.gap_need == 2'd0));
 
   always_comb begin
     if (take_b) begin
@@ -97,7 +101,7 @@ module dzh_pcs_tx_gbx
       state_a, take_b, next_entry.start, next_entry.ends, next_entry.term_bytes
   );
   assign pop_count = 2'(take_a) + 2'(take_b);
-  assign in_frame = state.in_frame;
+  assign frame_pending = state.in_frame || idle_owed;
 
   // scrambler
   assign scrambled_a = scramble(block_a[65:2], scrambler);
@@ -105,7 +109,7 @@ module dzh_pcs_tx_gbx
 
   // Any seed works on the line, and the reset keeps tx_word known in gate-level simulation.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || restart) begin
       scrambler <= '1;
     end else if (load_two) begin
       scrambler <= scrambled_b[63:6];
@@ -133,12 +137,25 @@ module dzh_pcs_tx_gbx
     extended = EXT_W'(hold) | (EXT_W'(loaded) << hold_bits);
   end
 
+  // The buffer stays empty while the rs-fec path sends, so the first word after it starts a block.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || restart) begin
       hold <= '0;
       hold_bits <= '0;
+    end else if (rate_25g) begin
+      hold <= HOLD_W'(extended >> WIDE_W);
+      hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - WIDE_BITS);
+    end else begin
+      hold <= HOLD_W'(extended >> NARROW_W);
+      hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - NARROW_BITS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
       word <= RESET_PATTERN[SERDES_W-1:0];
       state <= '0;
+      idle_owed <= 1'b0;
       abort_pending <= 1'b0;
       start_commit <= 1'b0;
       end_commit <= 1'b0;
@@ -147,12 +164,8 @@ module dzh_pcs_tx_gbx
     end else begin
       if (rate_25g) begin
         word <= SERDES_W'(extended[WIDE_W-1:0]);
-        hold <= HOLD_W'(extended >> WIDE_W);
-        hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - WIDE_BITS);
       end else begin
         word <= SERDES_W'(extended[NARROW_W-1:0]);
-        hold <= HOLD_W'(extended >> NARROW_W);
-        hold_bits <= 7'({1'b0, hold_bits} + loaded_bits - NARROW_BITS);
       end
 
       start_commit <= (take_a && head[0].start) || (take_b && next_entry.start);
@@ -172,6 +185,13 @@ module dzh_pcs_tx_gbx
         state <= state_b;
       end else if (load_one) begin
         state <= state_a;
+      end
+
+      // idle block still to follow a terminate
+      if (load_two) begin
+        idle_owed <= take_b && next_entry.ends;
+      end else if (load_one) begin
+        idle_owed <= take_a && head[0].ends;
       end
     end
   end

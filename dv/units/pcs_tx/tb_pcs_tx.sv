@@ -306,8 +306,9 @@ module tb_pcs_tx;
     end
 
     // Gap and deficit idle count. The gap across a mode change is not checked, because the cut
-    // word or codeword can take an idle block with it. The deficit count then restarts at 0, which
-    // keeps it at or below the design's count, so the minimum check stays sound.
+    // word or codeword can take idle blocks after the first one with it, and the new path keeps
+    // its own deficit count. The count here then restarts at 0, which keeps it at or below the
+    // design's count, so the minimum check stays sound.
     if (f.after_switch) begin
       s.deficit = 0;
     end else if (s.have_prev) begin
@@ -578,6 +579,9 @@ module tb_pcs_tx;
           fail("start block not on a gearbox load");
         if (fec_ports[p].tracking) begin
           fec_ports[p].starts_taken++;
+          // the first beat of a frame taken from the write cycle on waits for the new mode
+          if (fec_ports[p].switch_pending && f.take_cycle >= fec_ports[p].write_cycle)
+            fec_ports[p].late_starts.push_back(c);
         end else if (fec_ports[p].on) begin
           fec_start_commit(p, f, c);
         end else if (f.idle_before && !f.rate_changed) begin

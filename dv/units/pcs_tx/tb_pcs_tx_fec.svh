@@ -53,23 +53,18 @@
     bit switch_pending;
     bit switch_to;
     longint switch_write;
+    longint write_cycle;
+    longint late_starts[$];
     logic [79:0] held_words[$];
     longint held_cycles[$];
     int held_tested;
     bit fresh;
-    logic [57:0] saved_state[2];
-    bit saved_valid[2];
     bit gap_reset;
     int switches[2];
     longint switch_delay_max[2];
     int switch_frames_max[2];
     int starts_taken;
     int starts_at_write;
-    int fresh_choice[4];
-    logic [57:0] resume_state;
-    bit resume_valid;
-    bit resume_exact;
-    int unknown_starts;
     int unchecked_frames;
     bit cw_marker;
     int fresh_kinds[2];
@@ -155,54 +150,29 @@
     return payload;
   endfunction
 
-  // The first block after a mode change is descrambled with the line history of the stream
-  // before it, of the same mode's last period, or the reset state, whichever gives an idle or
-  // start block, because the spec leaves open whether the two modes share one scrambler.
+  // Both paths restart their scrambler at all ones when they take over the line, so the first
+  // block after a mode change is descrambled from that state and must be an idle or start block.
   function automatic logic [63:0] fec_descramble_block(input int p, input logic [1:0] sync,
                                                        input logic [63:0] bits,
                                                        input bit restore, output bit known);
     port_c s = ports[p];
     fec_port_c fp = fec_ports[p];
-    logic [57:0] candidates[4];
-    bit usable[4];
     logic [63:0] payload;
-    logic [57:0] state;
+    block_type_e kind;
     if (!fp.fresh) return fec_descramble_with(s.descrambler, bits, restore, known);
     fp.fresh = 0;
-    candidates[0] = s.descrambler;
-    candidates[1] = fp.saved_state[fec_mode(p)];
-    candidates[2] = '1;
-    candidates[3] = fp.resume_state;
-    usable = '{1'b1, fp.saved_valid[fec_mode(p)], 1'b1, fp.resume_valid};
-    fp.resume_valid = 0;
-    for (int i = 0; i < 4; i++) begin
-      block_type_e kind;
-      if (!usable[i]) continue;
-      state = candidates[i];
-      payload = fec_descramble_with(state, bits, restore, known);
-      kind = classify(sync, payload);
-      if (kind == TYPE_S && payload[63:8] != 56'hD5_5555_5555_5555) kind = TYPE_E;
-      if (known && (kind == TYPE_C || kind == TYPE_S)) begin
-        s.descrambler = state;
-        fp.fresh_choice[i]++;
-        $display("FEC port %0d cycle %0d: first block after the mode change is %0s with the %0s state",
-                 p, now(), kind == TYPE_S ? "a start" : "idle",
-                 i == 0 ? "running" : i == 1 ? "own-mode" : i == 2 ? "reset" : "line tail");
-        fp.fresh_kinds[kind == TYPE_S]++;
-        return payload;
-      end
+    s.descrambler = '1;
+    payload = fec_descramble_with(s.descrambler, bits, restore, known);
+    kind = classify(sync, payload);
+    if (kind == TYPE_S && payload[63:8] != 56'hD5_5555_5555_5555) kind = TYPE_E;
+    if (known && (kind == TYPE_C || kind == TYPE_S)) begin
+      $display("FEC port %0d cycle %0d: first block after the mode change is %0s", p, now(),
+               kind == TYPE_S ? "a start" : "idle");
+      fp.fresh_kinds[kind == TYPE_S]++;
+    end else begin
+      fail($sformatf("port %0d first block after the mode change is neither idle nor a start", p));
     end
-    // Back in 64B/66B mode the gearbox may go on inside a block whose first bits were never sent,
-    // so with fewer than 58 bits of it on the line the next block cannot be descrambled. The
-    // receiver then waits for the next idle block, as after block lock.
-    if (!fec_mode(p) && !fp.resume_exact) begin
-      fp.unknown_starts++;
-      s.skip_blocks = 1;
-      s.synced = 0;
-      return fec_descramble_with(s.descrambler, bits, restore, known);
-    end
-    fail($sformatf("port %0d first block after the mode change is neither idle nor a start", p));
-    return fec_descramble_with(s.descrambler, bits, restore, known);
+    return payload;
   endfunction
 
   function automatic block_type_e fec_block(input int p, input logic [1:0] sync,

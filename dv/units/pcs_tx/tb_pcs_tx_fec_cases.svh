@@ -113,11 +113,13 @@
     fp.switch_pending = 1;
     fp.switch_to = fec;
     fp.switch_write = now();
+    fp.late_starts.delete();
     fp.starts_at_write = fp.starts_taken;
     fp.held_words.delete();
     fp.held_cycles.delete();
     fp.held_tested = 0;
     fec_csr_claim();
+    fp.write_cycle = now() + 1;
     csr_write(port_addr(8'(p), PCS_RX_CTRL), 32'h1 | (32'(fec) << 1));
     @(posedge clk);
     csr_read(CSR_T_PCS_TX + p, port_addr(8'(p), PCS_TX_STATUS), value);
@@ -126,34 +128,17 @@
       fail($sformatf("port %0d STATUS %h after CTRL.FEC %0d was written", p, value, fec));
   endtask
 
-  // first bit offset of 64B/66B blocks in the held words from word k, or -1
-  function automatic int fec_lock_offset(input int p, input int k);
+  // 64B/66B blocks from bit 0 of held word k
+  function automatic bit fec_blocks_from(input int p, input int k);
     fec_port_c fp = fec_ports[p];
-    for (int offset = 0; offset < 66; offset++) begin
-      bit good = 1;
-      for (int j = 0; j < LOCK_HEADERS && good; j++) begin
-        int n = offset + 66 * j;
-        good = fp.held_words[k+n/80][n%80] != fp.held_words[k+(n+1)/80][(n+1)%80];
-      end
-      if (good) return offset;
+    for (int j = 0; j < LOCK_HEADERS; j++) begin
+      int n = 66 * j;
+      if (fp.held_words[k+n/80][n%80] == fp.held_words[k+(n+1)/80][(n+1)%80]) return 0;
     end
-    return -1;
+    return 1;
   endfunction
 
-  // Descrambler state from the line bits before the first whole 64B/66B block, the payload tail
-  // of a block whose start was not sent. It is exact when the tail holds 58 bits or more.
-  function automatic void fec_resume_state(input int p, input int k, input int offset);
-    fec_port_c fp = fec_ports[p];
-    logic [57:0] state = ports[p].descrambler;
-    int tail = offset > 64 ? 64 : offset;
-    for (int i = offset - tail; i < offset; i++) state = {state[56:0], fp.held_words[k][i]};
-    $display("FEC port %0d: 64B/66B goes on at bit %0d of the first word", p, offset);
-    fp.resume_state = state;
-    fp.resume_valid = 1;
-    fp.resume_exact = tail >= 58;
-  endfunction
-
-  // the old mode's last block must close or leave no frame open
+  // The old mode must end with an idle block after the last frame's terminate.
   function automatic void fec_switch(input int p, input bit to_fec, input longint c);
     port_c s = ports[p];
     fec_port_c fp = fec_ports[p];
@@ -162,17 +147,24 @@
     if (s.pending_valid) begin
       block_type_e kind = classify(s.pending_sync, s.pending_payload);
       if (kind == TYPE_S) open = 1;
-      if (kind == TYPE_T) open = 0;
+      if (kind == TYPE_T) begin
+        open = 0;
+        fail($sformatf("port %0d no idle block after the terminate before the change of CTRL.FEC to %0d at %0d",
+                       p, to_fec, c));
+      end
     end
     if (open) fail($sformatf("port %0d frame spans the change of CTRL.FEC to %0d at %0d", p, to_fec, c));
+    foreach (fp.late_starts[i])
+    if (fp.late_starts[i] < c)
+      fail($sformatf("port %0d frame offered after the write started at %0d in the old mode", p,
+                     fp.late_starts[i]));
+    fp.late_starts.delete();
     $display("FEC port %0d cycle %0d: mode %0s in the word of cycle %0d, %0d cycles after the write, %0d bits of a cut block dropped",
              p, now(), to_fec ? "FEC" : "64B/66B", c, delay, to_fec ? s.rx_bits.size() : 0);
     fp.switches[to_fec]++;
     if (delay > fp.switch_delay_max[to_fec]) fp.switch_delay_max[to_fec] = delay;
     if (fp.starts_taken - fp.starts_at_write > fp.switch_frames_max[to_fec])
       fp.switch_frames_max[to_fec] = fp.starts_taken - fp.starts_at_write;
-    fp.saved_state[fp.rx_fec] = s.descrambler;
-    fp.saved_valid[fp.rx_fec] = 1;
     fp.rx_fec = to_fec;
     fp.fresh = 1;
     fp.gap_reset = 1;
@@ -212,23 +204,19 @@
       return;
     end
 
-    // Words are held until 64B/66B block lock is found from some word on, and the words before
-    // that one are the last of the cut codeword.
+    // Words are held until 64B/66B blocks are found from bit 0 of some word on, and the words
+    // before that one are the last of the cut codeword.
     fp.held_words.push_back(word);
     fp.held_cycles.push_back(c);
     while (fp.held_tested + LOCK_WORDS <= fp.held_words.size()) begin
       int k = fp.held_tested;
-      int offset = fec_lock_offset(p, k);
-      if (offset >= 0) begin
+      if (fec_blocks_from(p, k)) begin
         for (int i = 0; i < k; i++) fec_word(p, fp.held_words[i], fp.held_cycles[i]);
         fec_switch(p, 0, fp.held_cycles[k]);
-        fec_resume_state(p, k, offset);
         s.rx_bits.delete();
         s.locked = 1;
         s.skip_blocks = 0;
-        for (int i = offset; i < 80; i++)
-          s.rx_bits.push_back(fp.held_cycles[k] * 256 + i * 2 + fp.held_words[k][i]);
-        for (int i = k + 1; i < fp.held_words.size(); i++)
+        for (int i = k; i < fp.held_words.size(); i++)
           rx_word(p, fp.held_words[i], WIDE_W, fp.held_cycles[i]);
         fp.held_words.delete();
         fp.held_cycles.delete();
@@ -300,13 +288,12 @@
       $display("FEC mode changes port %0d: %0d to FEC and %0d back, write to first word of the new mode at most %0d and %0d cycles, at most %0d and %0d frames started between",
                p, fp.switches[1], fp.switches[0], fp.switch_delay_max[1], fp.switch_delay_max[0],
                fp.switch_frames_max[1], fp.switch_frames_max[0]);
-      $display("FEC mode changes port %0d: first block descrambled with the running, own-mode, reset and line tail state %0d %0d %0d %0d, %0d idle and %0d start, %0d not known, %0d frames checked, %0d left unchecked before the next idle block, %0d commit points checked",
-               p, fp.fresh_choice[0], fp.fresh_choice[1], fp.fresh_choice[2], fp.fresh_choice[3],
-               fp.fresh_kinds[0], fp.fresh_kinds[1], fp.unknown_starts,
-               ports[p].frames_checked - checked_before[p], fp.unchecked_frames,
-               ports[p].formula_checked);
+      $display("FEC mode changes port %0d: first block after a change %0d idle and %0d start, %0d frames checked, %0d left unchecked before the next idle block, %0d commit points checked",
+               p, fp.fresh_kinds[0], fp.fresh_kinds[1], ports[p].frames_checked - checked_before[p],
+               fp.unchecked_frames, ports[p].formula_checked);
       if (fp.switches[1] < 8 || fp.switches[0] < 8) fail("too few mode changes");
       if (fp.fresh_kinds[1] == 0) fail("no start block directly after a mode change");
+      if (fp.unchecked_frames != 0) fail("frames left unchecked after a mode change");
       if (ports[p].frames_checked - checked_before[p] < 300) fail("too few frames checked");
       fp.tracking = 0;
       fec_counters(p, fec_codewords_before[p], fec_markers_before[p]);

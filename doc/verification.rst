@@ -48,6 +48,16 @@ Running
        in Verilator and a reset from X in Icarus (see Synthesis and timing, Gate-level
        simulation). It is not part of CI.
 
+CI must finish within 100 minutes on a machine with two cores, so the longest top-level tests run
+in ``make test-long`` and not in ``make test``: ``top_latency_10g``, ``top_line_rate_1500b_2k``,
+``top_line_rate_64b_20k``, ``large_random_seed7``, ``large_random_seed18``,
+``large_latency_10g_500``, ``large_same_instrument``, ``large25_latency_pairs_100``,
+``large25_line_rate_short``, ``large25_host_frames_o10``, ``large25_host_frames_o25``,
+``large25_backlog``, ``large25_restart_cut``, ``host_frames_all_ports_25g_seed6``,
+``host_frames_mixed_f25o10``, ``fec_latency_order``, ``fec_latency_feed``, ``fec_order_traffic``
+and ``fec_cancel_reset``. Each keeps its name, its plusargs and its checks. Without them
+``make coverage`` still reaches its targets.
+
 The last clean-clone ``bash .ci/run`` with an empty HOME, on the eight cores of an otherwise idle
 machine, passed in 13.8 minutes on the RTL of this release:
 

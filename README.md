@@ -161,15 +161,15 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 
 | Measure | Result | Source |
 |---|---|---|
-| Latency at 10G, 10,000 random triggers, small build | min 21, max 23, spread 2 cycles (targets 28 and 3) | `top_latency_10g` |
-| Latency at 10G, 500 random triggers at +-100 ppm, large build | min 21, max 23, spread 2 cycles | `large_latency_10g_500` |
-| Latency at 25G/25G, 10G/25G and 25G/10G (feed/order), 100 random triggers each at -100 ppm | min 21 and max 21, 21, 22 cycles, spread 0, 0, 1 (targets 24, 24, 28 and 3) | `large25_latency_pairs_100` |
+| Latency at 10G, 10,000 random triggers, small build | min 21, max 23, spread 2 cycles (targets 28 and 3) | `top_latency_10g`, `make test-long` |
+| Latency at 10G, 500 random triggers at +-100 ppm, large build | min 21, max 23, spread 2 cycles | `large_latency_10g_500`, `make test-long` |
+| Latency at 25G/25G, 10G/25G and 25G/10G (feed/order), 100 random triggers each at -100 ppm | min 21 and max 21, 21, 22 cycles, spread 0, 0, 1 (targets 24, 24, 28 and 3) | `large25_latency_pairs_100`, `make test-long` |
 | Latency with the key split over a 25G word holding a block tail and two more blocks | 21 to 23 cycles with a 25G and with a 10G order port | `large25_split_word` |
 | Immediate orders beside a waiting abortable order on one order port | 21 to 22 cycles at 10G (21 to 23 at -100 ppm), 21 at 25G at 0 and +-100 ppm, 40 orders each (targets 28 and 24) | `abort_mixed`, `abort_mixed_p100`, `abort_mixed_m100` |
 | Abortable release at the top level, trigger's last byte to the order's last FCS block on the wire | at least 18 cycles at 0 and +-100 ppm over every rate pairing, 21 on the small build, no pending-verdict abort | `abort_release`, `abort_release_p100`, `abort_release_m100`, `abort_release_small` |
 | RX PCS, word to line beat | 4.00 to 5.00 core cycles at +-100 ppm, 4.00 to 6.95 at +-200 ppm | `pcs_rx_ppm_p100`, `pcs_rx_ppm_m100`, `pcs_rx_ppm_p200_tight`, `pcs_rx_ppm_m200_tight`, `pcs_rx_25g_ppm_p200_tight`, `pcs_rx_25g_ppm_m200` |
 | RX side restarted mid-frame in the pcs_rx testbench, 8 cuts each by rx_rst and lock loss | every cut frame closed once with a bad verdict, every later frame good, once and in order, at 10G and 25G and +-100 ppm | `pcs_rx_restart_p100`, `pcs_rx_restart_m100`, `pcs_rx_25g_restart_p100`, `pcs_rx_25g_restart_m100` |
-| Feed line cut mid-frame by lock loss and by rx_rst at the top level, +-100 ppm | one lock loss and 15 to 28 errored blocks for the lock loss, none for rx_rst, the cut packet tainted, one gap, trading resumes after relock, every order and reject as the model predicts | `top_restart_cut_p100`, `top_restart_cut_m100`, `large25_restart_cut` |
+| Feed line cut mid-frame by lock loss and by rx_rst at the top level, +-100 ppm | one lock loss and 15 to 28 errored blocks for the lock loss, none for rx_rst, the cut packet tainted, one gap, trading resumes after relock, every order and reject as the model predicts | `top_restart_cut_p100`, `top_restart_cut_m100`, `large25_restart_cut` (`large25_restart_cut` in `make test-long`) |
 | Order port rx_rst during an exchange ACK | 5 orders in flight leave whole, the cut ACK is not applied, the window rejects after relock are those the model predicts | `large_order_ack_reset` |
 | RX PCS at 10G, small build, +200 ppm | 4.00 to 5.00 core cycles, 20 reads that merge two entries with bytes | `pcs_rx_small_merge` |
 | Feed, payload beat to field | 3 cycles, no spread, at 10G, 25G and random beat sizes | `feed_latency_10g`, `feed_latency_25g`, `feed_latency_any` |
@@ -181,36 +181,36 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
 | Order delayed by a host frame | at most 72 cycles against a longest host frame of 77 cycles | `ord_host_delay` |
-| Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25` |
+| Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25`, `make test-long` |
 | Raw host frames on all six TX ports at once, 1 to 256 bytes, two in five at a multiple of 64 bytes or one past it | 448 frames per port at 25G and at 10G, every byte checked on the wire, none lost, doubled, aborted or underrun, up to 3 ports sending at once at 25G | `host_frames_all_ports_25g`, `host_frames_all_ports_10g` |
-| Latency with a 25G FEC feed port, 100 random triggers at SPACING 64 | 22 cycles with a 25G order port (21 without FEC), 22 to 24 with a 10G order port (21 to 23 without), spread 0 and 2 (targets: 2 above the same pairing, spread 3) | `fec_latency_feed` |
-| Latency with a 25G FEC order port, 100 random triggers at SPACING 64 | 23 to 26 cycles, spread 3, with a 25G and with a 10G feed port (21 without FEC; targets 30 and 7) | `fec_latency_order` |
+| Latency with a 25G FEC feed port, 100 random triggers at SPACING 64 | 22 cycles with a 25G order port (21 without FEC), 22 to 24 with a 10G order port (21 to 23 without), spread 0 and 2 (targets: 2 above the same pairing, spread 3) | `fec_latency_feed`, `make test-long` |
+| Latency with a 25G FEC order port, 100 random triggers at SPACING 64 | 23 to 26 cycles, spread 3, with a 25G and with a 10G feed port (21 without FEC; targets 30 and 7) | `fec_latency_order`, `make test-long` |
 | RX PCS, word to line beat with FEC at 25G | 5.00 to 6.88 core cycles at +100 ppm and 5.00 to 6.94 at -100 ppm, against 4.01 to 5.98 and 4.00 to 5.78 without FEC, 300 frames each matched byte for byte | `pcs_rx_fec_frames_p100`, `pcs_rx_fec_frames_m100` |
 | RS decoder | result 96 cycles after the syndrome, one codeword every 66 cycles, every result as reedsolo gives it over 2,300 codewords with 0 to 16 symbol errors | `fec_dec_*` |
 | FEC counters under symbol errors | 21 corrected codewords with 51 symbols and 11 uncorrectable in the RX PCS testbench, 15 with 52 symbols and 9 uncorrectable at the top level, each as the model decoder counts | `pcs_rx_fec_errors`, `fec_symbol_errors` |
 | TX PCS in FEC mode | 1,909 frames decoded and checked, 153 of them aborted, 920 codewords checked by reedsolo, first beat to start commit 4 to 10 cycles | `pcs_tx_fec` |
 | Abort on an FEC order port | frames ending in T0 to T7 aborted with an error block 19 to 22 cycles after the trigger's last byte, an idle block before the next start, and the order queued behind leaving whole | `fec_abort_group` |
-| Cancel and settle at the top level | 400 frames of 64 bytes in 76 codewords of a 25G FEC feed, up to 7 terminates in one codeword and 25 frames whose FCS ends a codeword, every abortable order whole; single parity and data symbol errors: 3 of 9 frames cancelled with their orders and ranges as the model predicts; errors that make a frame from idle or destroy a start on a feed and an order port: 2 cancelled on each, an ACK in a cancelled frame ignored; 13 of 32 frames cancelled under random errors with 11 corrected codewords and 4 uncorrectable; waiting frames cancelled at rx_rst and core_rst | `fec_settle_burst`, `fec_cancel_single`, `fec_start_errors`, `fec_cancel_counters`, `fec_cancel_reset` |
+| Cancel and settle at the top level | 400 frames of 64 bytes in 76 codewords of a 25G FEC feed, up to 7 terminates in one codeword and 25 frames whose FCS ends a codeword, every abortable order whole; single parity and data symbol errors: 3 of 9 frames cancelled with their orders and ranges as the model predicts; errors that make a frame from idle or destroy a start on a feed and an order port: 2 cancelled on each, an ACK in a cancelled frame ignored; 13 of 32 frames cancelled under random errors with 11 corrected codewords and 4 uncorrectable; waiting frames cancelled at rx_rst and core_rst | `fec_settle_burst`, `fec_cancel_single`, `fec_start_errors`, `fec_cancel_counters`, `fec_cancel_reset` (`fec_cancel_reset` in `make test-long`) |
 | Waiting verdicts and settle events in dzh_mac_rx | 1,325 waiting verdicts, 692 VERDICT_CANCEL, settles 943 good, 234 cancelled and 54 after a break of the codeword stream, CANCELLED 1,001, each as the testbench model predicts | `mac_rx_fec` |
 | Codeword marks of the RX PCS | every codeword end and syndrome check against the testbench's codeword model at +100 and -200 ppm, the check at most 3 cycles after the codeword's last beat (limit 6) | `pcs_rx_fec_marks_p100`, `pcs_rx_fec_marks_m200` |
 | Release on an FEC feed port | 204 abortable orders released in the cycle the testbench model gives, 23 cancels aborted in flight, PENDING_ABORTS 0 | `ord_settle_fec_release` |
 | TX PCS in FEC mode, marker positions and lengths | SPACING 4 to 64 with all 18 marker-position bins on both ports (9,802 frames), SPACING 1,024 with 3 markers per port (10,561 frames), every length from 60 to 1,514 bytes (2,970 frames) and host-frame lengths (2,460 frames), each codeword checked against the model encoder | `pcs_tx_fec_marker_sweep`, `pcs_tx_fec_spacing1024`, `pcs_tx_fec_lengths`, `pcs_tx_fec_host` |
 | Slow-path row queue (design review row 37) | 300 frames at 25G each followed five characters later by a runt of 1 to 5 bytes, every slow-path record matched; on a copy of the RTL with the fix reverted it fails with 11 wrong last rows | `host_slow_runt_25g` |
-| Session host frames beside orders and raw frames, with window and wrong-port refusals, holds and exchange ACKs | 238 orders, 280 session frames sent, 72 refused, 27 releases and 22 ACKs at 25G/25G, and 246, 281, 72, 27 and 22 at 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25`, `host_frames_mixed_f25o10` |
+| Session host frames beside orders and raw frames, with window and wrong-port refusals, holds and exchange ACKs | 238 orders, 280 session frames sent, 72 refused, 27 releases and 22 ACKs at 25G/25G, and 246, 281, 72, 27 and 22 at 25G/10G, every frame and ACK as the model predicts | `host_frames_mixed_f25o25`, `host_frames_mixed_f25o10` (`host_frames_mixed_f25o10` in `make test-long`) |
 | Frame start behind an order stamped good, at 25G | start block 0 cycles after the line time of the frame before, and 2 to 3 behind a pending order | `order_good_alloc_o25` |
 | Orders whose trigger frame left the verdict table | an order queued while 77 frames of its trigger port ended, and two orders of a packet that waited while 70 packets of its line ended, leave whole | `verdict_queue_old`, `verdict_b_lead` |
 | Large-build random trading, 500 frame slots | 399 orders and 694 rejects as the model predicts, every reject reason that the ports can produce for a decision reached (REJ_NO_STATE cannot be produced, see Prefetch under Risk gate in the interface specification) | `large_random` |
 | Book table access under a key every cycle at 25G | at most 25 cycles against the bound of 40 | `book_host_traffic` |
 | Book state writes under same-bank keys at more than one key per cycle | 654 and 632 writes (large, small), write buffer peak 4, longest table access 26 cycles (bound 40) | `book_host_pressure`, `book_host_pressure_small` |
 | Order log, two 25G order ports back to back | a beat every cycle, no order start waits | `host_ord_log_rate` |
-| Feed ports at 10G, 64-byte frames at minimum gap | 20,000 frames per port, none lost | `top_line_rate_64b_20k` |
-| Feed ports at 10G, 1,500-byte frames of 16-byte messages | 2,000 frames per port, none lost | `top_line_rate_1500b_2k` |
+| Feed ports at 10G, 64-byte frames at minimum gap | 20,000 frames per port, none lost | `top_line_rate_64b_20k`, `make test-long` |
+| Feed ports at 10G, 1,500-byte frames of 16-byte messages | 2,000 frames per port, none lost | `top_line_rate_1500b_2k`, `make test-long` |
 | Feed unit at 25G line rate | 2,000 frames of 91 messages and 20,000 64-byte frames, none lost | `feed_rate_25g_big`, `feed_rate_25g_64b` |
 | Feed unit at 25G with line B eight packets behind and losses on line A | 2,000 packets (3,907 frames), 62 waits with up to 10 packets held, 31 gaps, 179,179 messages shown once and in order, none dropped | `feed_lag_drain_25g` |
 | Reject flood at 25G on both venues | 19,701 rejects (REJ_TOKENS 13,131, REJ_SESSION_KILL 6,570), about one per cycle, 18 records kept behind a stalled stream, 2,749 read and 16,952 counted lost, every gap reported, probe orders at 21 cycles | `large_reject_flood` |
 | CSR and table requests in the unit testbenches | every request issued taken exactly once, counted by a monitor on each bus | every unit test of `make test` |
 | Stream beats and SerDes words | every TX injection beat issued taken exactly once, every RX word sampled once at the rx_clk edge after it was generated, and every beat of the host and order unit stream sources taken once | every top-level test, `host_*`, `ord_*` |
-| All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port in `make test`, none lost | `large25_line_rate_short` |
+| All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port, none lost | `large25_line_rate_short`, `make test-long` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
 | Code and cover point coverage over `make test` | 98.4 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
@@ -266,7 +266,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
-| Test aims at seeds of the sweep | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) had found seeds at which a test missed its own aim while every checked value matched the model. The stimulus of `book_host_traffic`, `book_host_traffic_small`, `large_random` and `host_tbl_timeout` was changed, not their checks, and their `_seed<N>` runs in `make test` now pass and left the known lists. Beyond `make test` the new stimulus was run at seeds 1 to 12 for the book and host tests and at seeds 1, 2 and 7 for `large_random` only. `large_random_seed18` took 916 s on the loaded machine, just over the 900 s limit of `make test`, and passed with a longer limit. |
+| Test aims at seeds of the sweep | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) had found seeds at which a test missed its own aim while every checked value matched the model. The stimulus of `book_host_traffic`, `book_host_traffic_small`, `large_random` and `host_tbl_timeout` was changed, not their checks, and their `_seed<N>` runs now pass and left the known lists (those of `large_random` are in `make test-long`, the others in `make test`). Beyond `make test` the new stimulus was run at seeds 1 to 12 for the book and host tests and at seeds 1, 2 and 7 for `large_random` only. `large_random_seed18` took 916 s on the loaded machine, just over the 900 s limit of `make test`, and passed with a longer limit. |
 | Abortable release at the top level | The arrival cycle and rx_bytes are not visible at the ports, so `abort_release` accepts a start from one cycle before to three cycles after the range that the release formula gives over the possible arrival cycles and TX gearbox waits (one cycle of clock crossing each way and up to two of rx_bytes latency), not the exact cycle. The exact cycle is checked by `ord_release` in the order unit testbench. The start after an abort follows exactly one idle block only at 10G at the top level. The 25G case, where the error block and the next block share a word, is tested in the pcs_tx unit testbench only. |
 | Verdict table depth | A pending order is stamped from the last 64 verdicts of its trigger port when its queue entry is written, and later broadcasts update it. A verdict broadcast more than 64 frames of its port before the queue write would not be found, so the order would keep VSTATE_PENDING: an abortable order would be aborted at its release, and an immediate order's log records would wait for a verdict that has already passed. The interface specification (Trigger verdict state) places this beyond the decision pipeline, because 64 frames last over 500 cycles even at 25G. No test reaches it, and no proof covers the bound. |
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |

@@ -54,8 +54,7 @@ in ``make test-long`` and not in ``make test``: ``top_latency_10g``, ``top_line_
 ``large_latency_10g_500``, ``large_same_instrument``, ``large25_latency_pairs_100``,
 ``large25_line_rate_short``, ``large25_host_frames_o10``, ``large25_host_frames_o25``,
 ``large25_backlog``, ``large25_restart_cut``, ``host_frames_all_ports_25g_seed6``,
-``host_frames_mixed_f25o10``, ``fec_latency_order``, ``fec_latency_feed``, ``fec_order_traffic``
-and ``fec_cancel_reset``. Each keeps its name, its plusargs and its checks. Without them
+``host_frames_mixed_f25o10``, ``fec_order_traffic`` and ``fec_cancel_reset``. Each keeps its name, its plusargs and its checks. Without them
 ``make coverage`` still reaches its targets.
 
 The last clean-clone ``bash .ci/run`` with an empty HOME, on the eight cores of an otherwise idle

@@ -925,6 +925,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 3.8
      - 1,499
+   * - dzh_host, order log block
+     - ``u_host_u_log``, large build
+     - 4,137
+     - 2,178.0
+     - 41.4
+     - 1,422.4
+     - 21.3
+     - 1,711.9
+     - 9.1
+     - 0
+     - 31.9
+     - 2,719
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -983,6 +995,11 @@ by ``make pnr-report``:
   ``make pnr PNR_UNIT=u_host_u_axil NUM_CORES=4``, after ``syn/synth.py --block`` with
   ``'dzh_host_txi$dzh_t2t.u_host.u_txi'`` (682 cells, 2,215.0 ps before placement) and
   ``'dzh_host_axil$dzh_t2t.u_host.u_axil'`` (441 cells, 2,293.8 ps), on the RTL of release 1.0.
+* dzh_host order log block: ``make pnr PNR_UNIT=u_host_u_log NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`` (3,531 cells, 2,072.8 ps before
+  placement). Its one ``fakeram7_64x256`` buffer macro was placed by the flow's macro placer on
+  the die of the 40 % utilisation. After the clock tree the repair placed 581 hold buffers, and
+  its worst hold path at the fast corner ends at a data input of the macro.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1272,11 +1289,12 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Eleven blocks meet every sign-off criterion, and their figures are in Results:
+threads. Twelve blocks meet every sign-off criterion, and their figures are in Results:
 ``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt``,
 ``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``, ``g_venue_0_u_feed_u_intake``,
-``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi`` and ``u_host_u_axil``. The last six
-were laid out one after another on a loaded machine. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
+``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil`` and
+``u_host_u_log``. Six of them were laid out one after another on a loaded machine, and
+``u_host_u_log`` with 2 threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
 stopped in clock tree synthesis: 1,133 endpoints missed hold by up to 110.8 ps, nearly all of them
 flops written straight from the block's inputs, and the repair reached the 40 % budget with 3,457
 hold buffers placed. The first layout of

@@ -185,6 +185,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Raw host frames on all six TX ports at once, 1 to 256 bytes, two in five at a multiple of 64 bytes or one past it | 448 frames per port at 25G and at 10G, every byte checked on the wire, none lost, doubled, aborted or underrun, up to 3 ports sending at once at 25G | `host_frames_all_ports_25g`, `host_frames_all_ports_10g` |
 | Latency with a 25G FEC feed port, 100 random triggers at SPACING 64 | 22 cycles with a 25G order port (21 without FEC), 22 to 24 with a 10G order port (21 to 23 without), spread 0 and 2 (targets: 2 above the same pairing, spread 3) | `fec_latency_feed` |
 | Latency with a 25G FEC order port, 100 random triggers at SPACING 64 | 23 to 26 cycles, spread 3, with a 25G and with a 10G feed port (21 without FEC; targets 30 and 7) | `fec_latency_order` |
+| Latency with a 25G FEC order port, 10,000 random triggers at SPACING 1,024 | 23 to 26 cycles, spread 3, with a 25G and with a 10G feed port, every order whole on the wire, over about 15,850 codewords of each order port and so about 15 marker slots (targets 30 and 7) | `fec_latency_order_f25o25_10k`, `fec_latency_order_f10o25_10k`, `make test-long` |
 | RX PCS, word to line beat with FEC at 25G | 5.00 to 6.88 core cycles at +100 ppm and 5.00 to 6.94 at -100 ppm, against 4.01 to 5.98 and 4.00 to 5.78 without FEC, 300 frames each matched byte for byte | `pcs_rx_fec_frames_p100`, `pcs_rx_fec_frames_m100` |
 | RS decoder | result 96 cycles after the syndrome, one codeword every 66 cycles, every result as reedsolo gives it over 2,300 codewords with 0 to 16 symbol errors | `fec_dec_*` |
 | FEC counters under symbol errors | 21 corrected codewords with 51 symbols and 11 uncorrectable in the RX PCS testbench, 15 with 52 symbols and 9 uncorrectable at the top level, each as the model decoder counts | `pcs_rx_fec_errors`, `fec_symbol_errors` |

@@ -439,13 +439,9 @@ The figures below are from the last run.
    * - ``pcs_tx_fec_host``
      - 327 codewords per port with 82 and 55 markers, 70 and 48 of them inside frames.
    * - ``pcs_tx_fec_mode_change``
-     - Fails (``dv/lists/pcs_tx.known``). 22 changes to FEC and 22 back, the new mode on the line
-       at most 85 cycles after a write to FEC and 607 after a write back, with up to 26 frames
-       started in between under back-to-back traffic. Every FEC period began with the marker,
-       its first block descrambled from the reset state. In 4 of the 22 returns to 64B/66B the
-       codeword was cut one or two words after the ``end_commit`` word of a frame, whose last
-       blocks were then never sent. 18 first blocks after FEC could not be descrambled, and no
-       frame was left unchecked by it.
+     - Passes. Every change of CTRL.FEC takes effect only after the idle block behind the last
+       frame is sent, the first block of the new mode is an idle or start block descrambled from
+       the reset state, and no frame is left unchecked.
 
 .. include:: verification_top.rst
 

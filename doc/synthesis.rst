@@ -937,6 +937,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 31.9
      - 2,719
+   * - dzh_host, slow-path port block
+     - ``u_host_u_slow_g_port_0_u_port``, large build
+     - 17,317
+     - 3,793.9
+     - 43.7
+     - 1,415.4
+     - 43.3
+     - 1,722.6
+     - 15.3
+     - 0
+     - 33.4
+     - 6,328
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -1000,6 +1012,17 @@ by ``make pnr-report``:
   placement). Its one ``fakeram7_64x256`` buffer macro was placed by the flow's macro placer on
   the die of the 40 % utilisation. After the clock tree the repair placed 581 hold buffers, and
   its worst hold path at the fast corner ends at a data input of the macro.
+* dzh_host slow-path port block: ``make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port
+  NUM_CORES=2``, after ``syn/synth.py --block
+  'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`` (14,003 cells, 1,818.4 ps before
+  placement). Like the order log block, its one ``fakeram7_64x256`` row macro was placed by the
+  flow's macro placer on the die of the 40 % utilisation (95.3 um square), and the flow's clock
+  tree was used as it is. That tree drives the macro from its own branch and balances it against
+  the flops with four delay buffers. Timed with OpenSTA on the final database and parasitics, the
+  macro clock pin is reached 270.0 ps after the clock input at WC and 143.9 ps at BC, within the
+  133.3 to 278.5 ps of the flop clock pins over both corners. After the clock tree, 590 endpoints
+  missed hold by up to 273.7 ps, and the repair placed 3,459 hold buffers. Its worst hold path
+  at the fast corner ends at a data input of the macro.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1051,6 +1074,8 @@ row says otherwise. Cells
 exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
 run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
 layout run times of dzh_ts and dzh_parse, and it does not account for macros.
+``u_host_u_slow_g_port_0_u_port`` was synthesized again before its layout, on the RTL that holds
+slow-path frames for their settle event, and has 2,428 cells more than before.
 
 .. list-table:: Layout blocks
    :header-rows: 1
@@ -1227,11 +1252,11 @@ layout run times of dzh_ts and dzh_parse, and it does not account for macros.
    * - dzh_host
      - ``u_host_u_slow_g_port_0_u_port``
      - 6
-     - 11,575
+     - 14,003
      - 1
      - 1,818.4
      - 1
-     - 80
+     - 100
    * - dzh_host
      - ``u_host_u_tbl``
      - 1
@@ -1289,12 +1314,13 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Twelve blocks meet every sign-off criterion, and their figures are in Results:
+threads. Thirteen blocks meet every sign-off criterion, and their figures are in Results:
 ``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt``,
 ``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``, ``g_venue_0_u_feed_u_intake``,
-``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil`` and
-``u_host_u_log``. Six of them were laid out one after another on a loaded machine, and
-``u_host_u_log`` with 2 threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
+``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil``,
+``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port``. Six of them were laid out one after
+another on a loaded machine, and ``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port`` with 2
+threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
 stopped in clock tree synthesis: 1,133 endpoints missed hold by up to 110.8 ps, nearly all of them
 flops written straight from the block's inputs, and the repair reached the 40 % budget with 3,457
 hold buffers placed. The first layout of

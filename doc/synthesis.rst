@@ -1074,8 +1074,9 @@ row says otherwise. Cells
 exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
 run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
 layout run times of dzh_ts and dzh_parse, and it does not account for macros.
-``u_host_u_slow_g_port_0_u_port`` was synthesized again before its layout, on the RTL that holds
-slow-path frames for their settle event, and has 2,428 cells more than before.
+``u_host_u_slow_g_port_0_u_port`` and ``g_venue_0_u_book_unit_u_lookup`` were synthesized
+again before their layouts. The slow-path port block has 2,428 cells more than before, on the RTL
+that holds slow-path frames for their settle event.
 
 .. list-table:: Layout blocks
    :header-rows: 1
@@ -1156,10 +1157,10 @@ slow-path frames for their settle event, and has 2,428 cells more than before.
    * - dzh_book
      - ``g_venue_0_u_book_unit_u_lookup``
      - 1
-     - 3,368
+     - 3,405
      - 24
-     - 1,659.5
-     - 14
+     - 1,735.9
+     - 3
      - 20
    * - dzh_trig
      - ``g_venue_0_u_trig_u_eval``
@@ -1328,13 +1329,15 @@ hold buffers placed. The first layout of
 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed
 and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.
 
-The two blocks with fakeram macros are laid out on a die sized to their macros, and
-``syn/pnr_bank_macros.tcl`` places the macros in place of the flow's macro placer. A bank holds
-two copies of two rows of ``fakeram7_2048x39`` macros, five 39-bit columns wide in the dzh_book
-bank and four in the dzh_risk bank. The four macros of a column face one vertical channel 12 um
-wide, copy 0 in the lower macro row and copy 1 in the upper one. Every macro is mirrored so that
-its pin edge faces the channel and its clock pin lies on the band of 29.7 um between the rows,
-where the flops are placed.
+The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
+script of their own places the macros in place of the flow's macro placer:
+``syn/pnr_bank_macros.tcl`` for the two banks and ``syn/pnr_lookup_macros.tcl`` for the dzh_book
+hash lookup. A bank holds two copies of two rows of ``fakeram7_2048x39`` macros, five 39-bit
+columns wide in the dzh_book bank and four in the dzh_risk bank. The lookup block holds its two
+hash tables in the same shape, six columns wide, with table 0 in the place of copy 0. The four
+macros of a column face one vertical channel 12 um wide, copy 0 in the lower macro row and copy 1
+in the upper one. Every macro is mirrored so that its pin edge faces the channel and its clock pin
+lies on the band of 29.7 um between the rows, where the flops are placed.
 
 .. list-table:: Floorplan of the blocks with macros
    :header-rows: 1
@@ -1355,6 +1358,11 @@ where the flops are placed.
      - 4
      - 16
      - 72.1
+   * - ``g_venue_0_u_book_unit_u_lookup``
+     - 332.0 x 373.2
+     - 6
+     - 24
+     - 69.9
 
 The fakeram Liberty gives the clock pin no clock tree delay. The flow's clock tree synthesis
 still builds a separate tree for the macros, which made them late. ``syn/config.mk`` therefore
@@ -1398,6 +1406,39 @@ clusters of two within 100 um with buffers every 60 um still missed hold by up t
        block from 17,686 to 31,261 cells. Hold at the macro inputs is met by 107.8 ps at WC and
        21.9 ps at BC. Setup is missed by 51.7 ps at WC from ``commit[146]`` to ``overflow`` and
        hold by 7.0 ps at BC at a flop fed from ``commit[144]``.
+   * - ``g_venue_0_u_book_unit_u_lookup`` (3,405 cells, 24 macros)
+     - Flow default, die of 453.9 um square
+     - 663.3 to 859.9 at the macros and 695.8 to 836.3 at the flops at WC, 412.1 to 591.5
+       and 448.9 to 559.6 at BC
+     - Setup missed by 2,964.5 ps on 253 endpoints after the clock tree and its setup repair,
+       the worst at ``host_rdata[130]``, because the macros were spread over the die. Hold
+       missed by up to 3,565.6 ps on 1,293 endpoints. The repair stopped at the 40 % budget with 7,122 hold
+       buffers placed and 3,374.2 ps still missing.
+   * - The same
+     - Macro columns, one tree, clusters of 10 sinks within 25 um
+     - 507.0 to 893.0 at the macros and 471.8 to 655.5 at the flops at WC, 321.0 to 702.4
+       and 296.6 to 468.3 at BC
+     - Setup met after the clock tree. Hold missed by up to 752.6 ps on 1,294 endpoints, the
+       worst at the macro data inputs. The repair stopped at the 40 % budget with 8,441 hold
+       buffers placed and 534.9 ps still missing at a flop fed from ``key_tag[2]``.
+
+The dzh_book hash lookup block was synthesized with
+``syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`` (3,405 cells,
+1,735.9 ps before placement) and laid out twice with ``make pnr
+PNR_UNIT=g_venue_0_u_book_unit_u_lookup NUM_CORES=2``, first on the flow's floorplan and then
+with the macro columns and the clock tree settings of the banks. Both runs stopped in clock tree
+synthesis. The clock latencies in the table were not written by these runs, because neither
+wrote its clock tree database. They come from the same ``clock_tree_synthesis`` command repeated
+in OpenROAD on each run's placed database, with parasitics estimated from placement and no
+repair.
+
+In the lookup block, one tree left the macros later than the flops, not level with them. Its leaf
+buffers sit near the middle of the band, up to about 180 um from their sinks in the outer
+columns, and the last wire to the clock pin of ``g_table[1]``, row 1, column 5 takes 399.5 ps at
+BC. The flow's own arguments (``-sink_clustering_enable -repair_clock_nets``), repeated in the same way on
+the placed database of the macro columns, reach the macros at 489.1 to 580.1 ps and the flops at
+499.4 to 575.3 ps at WC. The hold skew is then 98.2 ps at WC and 88.6 ps at BC, against 440.9
+and 419.0 ps with one tree. No layout has been run with these arguments.
 
 An input port arrives 50 ps after the ideal clock edge, while the flops behind it sit about
 500 ps down the clock tree at the WC corner, so nearly every input needs a hold buffer chain.
@@ -1480,8 +1521,8 @@ Limits
   layouts.
 * Inputs that the unit ties to a constant are free inputs of a block, so a block can keep logic
   that the unit's own synthesis removes.
-* dzh_ts, dzh_mac_rx and dzh_parse hold no macro, so the macro placement of the flow has not yet
-  been run on a block with fakeram macros.
+* The flow's macro placer has placed only blocks with a single macro, the dzh_host order log
+  and slow-path port blocks. Blocks with columns of macros are placed by their own scripts.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

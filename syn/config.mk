@@ -56,24 +56,33 @@ ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
 export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
 endif
 
-# the bank blocks get a die sized to their macro columns, so each macro sits beside its logic
+# the bank and hash lookup blocks get a die sized to their macro columns, so each macro sits
+# beside its logic
 DZH_DIE_g_venue_0_u_book_unit_g_bank_0_u_bank          = 0 0 278.3 373.2
 DZH_CORE_g_venue_0_u_book_unit_g_bank_0_u_bank         = 5 5 273.3 368.2
 DZH_DIE_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank  = 0 0 224.6 373.2
 DZH_CORE_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = 5 5 219.6 368.2
+DZH_DIE_g_venue_0_u_book_unit_u_lookup                 = 0 0 332.0 373.2
+DZH_CORE_g_venue_0_u_book_unit_u_lookup                = 5 5 327.0 368.2
+DZH_MACRO_TCL_g_venue_0_u_book_unit_u_lookup           = $(DZH_ROOT)/syn/pnr_lookup_macros.tcl
 ifneq ($(DZH_DIE_$(DZH_UNIT)),)
 export CORE_UTILIZATION =
 export DIE_AREA            = $(DZH_DIE_$(DZH_UNIT))
 export CORE_AREA           = $(DZH_CORE_$(DZH_UNIT))
 export MACRO_PLACEMENT_TCL = $(DZH_ROOT)/syn/pnr_bank_macros.tcl
 endif
+ifneq ($(DZH_MACRO_TCL_$(DZH_UNIT)),)
+export MACRO_PLACEMENT_TCL = $(DZH_MACRO_TCL_$(DZH_UNIT))
+endif
 
 # The fakeram Liberty gives no clock tree delay, so a separate macro tree only delays the
-# macros. One tree with small leaf clusters puts the macro clock pins at the latency of the flops.
+# macros. One tree with small leaf clusters put the bank macro clock pins at the latency of the
+# flops.
 DZH_CTS_ARGS_BANK = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
   -sink_clustering_size 10 -sink_clustering_max_diameter 25
 DZH_CTS_ARGS_g_venue_0_u_book_unit_g_bank_0_u_bank         = $(DZH_CTS_ARGS_BANK)
 DZH_CTS_ARGS_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = $(DZH_CTS_ARGS_BANK)
+DZH_CTS_ARGS_g_venue_0_u_book_unit_u_lookup                = $(DZH_CTS_ARGS_BANK)
 ifneq ($(DZH_CTS_ARGS_$(DZH_UNIT)),)
 export CTS_ARGS = $(DZH_CTS_ARGS_$(DZH_UNIT))
 endif

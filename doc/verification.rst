@@ -1031,6 +1031,17 @@ carries its bit 0. ``sending`` is then set, so ``start_pos``, the only user of t
 read. An eqy run with the ``sat`` strategy on dzh_pcs_tx_fec was stopped after 10 minutes with 48
 partitions proved and most still to go.
 
+Row 50 changed ``1'b0`` at the end of one return of the transcoder function, a line that appears
+four times in dzh_pcs_tx_fec.sv. The port added for the TX mode change moved it from line 101 to
+102, so the script found it neither by number nor by text, and it left the table as a gone line.
+The draw skipped only the line numbers of earlier rows, so a moved line could be drawn a second
+time. It now also skips every line whose text is the old text of a row of the same file. The same
+command then drew row 51, which weakens ``sending`` in dzh_pcs_tx_fec.sv, and its test column names
+``pcs_tx_fec`` for the reason above. ``python3 scripts/mutants.py run --only 47 48 49 51`` killed
+rows 48, 49 and 51 (row 51 by the bound checker assertion ``a_no_group_with_marker``) and row 47
+survived as before. With the 40 rows of the table, ``make mutants`` gives 37 killed, 2 survivors
+that carry a reason (rows 11 and 47) and 1 shown equivalent (row 19).
+
 Coverage
 --------
 

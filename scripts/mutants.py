@@ -122,11 +122,14 @@ def write_table(rows, removed):
 def draw(args):
     rows, removed = read_table()
     taken = {(r["file"], r["line"]) for r in rows + removed}
+    # edits above a drawn line move it, so its text marks it as taken too
+    taken_text = {(r["file"], r["old"]) for r in rows + removed}
     pool = []
     for unit in args.units:
         pool += candidates(unit)
     # shuffle every candidate, drawn or not, so a later draw continues the same order
-    pool = [c for c in shuffled(pool, args.seed) if (c[1], str(c[2])) not in taken]
+    pool = [c for c in shuffled(pool, args.seed)
+            if (c[1], str(c[2])) not in taken and (c[1], c[4].strip()) not in taken_text]
     # a file filter keeps the order of the whole draw, so it only skips lines of other files
     if args.files:
         pool = [c for c in pool if c[1] in args.files or pathlib.Path(c[1]).name in args.files]

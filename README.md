@@ -213,7 +213,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Stream beats and SerDes words | every TX injection beat issued taken exactly once, every RX word sampled once at the rx_clk edge after it was generated, and every beat of the host and order unit stream sources taken once | every top-level test, `host_*`, `ord_*` |
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port, none lost | `large25_line_rate_short`, `make test-long` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
-| Planted test bugs | 30 rows, 28 killed, 1 shown equivalent, 1 waived | `make mutants` |
+| Planted test bugs | 40 rows, 37 killed, 1 shown equivalent, 2 waived | `make mutants` |
 | Code and cover point coverage over `make test` | 98.4 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 74 s in all with 2 jobs in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |

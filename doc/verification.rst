@@ -1039,8 +1039,10 @@ time. It now also skips every line whose text is the old text of a row of the sa
 command then drew row 51, which weakens ``sending`` in dzh_pcs_tx_fec.sv, and its test column names
 ``pcs_tx_fec`` for the reason above. ``python3 scripts/mutants.py run --only 47 48 49 51`` killed
 rows 48, 49 and 51 (row 51 by the bound checker assertion ``a_no_group_with_marker``) and row 47
-survived as before. With the 40 rows of the table, ``make mutants`` gives 37 killed, 2 survivors
-that carry a reason (rows 11 and 47) and 1 shown equivalent (row 19).
+survived as before. The other 36 rows come from one ``make mutants`` run of the same RTL, in
+which rows 11 and 19 survived and every other row was killed. That run had no reedsolo installed,
+so its results for rows 47 to 49 were discarded for the run above. Of the 40 rows, 37 are killed,
+rows 11 and 47 are waived and row 19 is shown equivalent.
 
 Coverage
 --------

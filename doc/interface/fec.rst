@@ -72,8 +72,9 @@ and classified as the Byte classification part of the RX PCS states. Each byte i
 the RX word in which its last bit arrives, as without FEC. Marker and parity bits carry no bytes.
 
 The first control block of a transcoded block sends only four bits of its type, so an RX word can
-finish eleven bytes. The byte decoder and the FIFO entry of the large build therefore take eleven
-lanes in both modes, and without FEC the eleventh lane stays empty.
+finish eleven bytes. The byte decoder of the large build therefore takes eleven lanes in both
+modes, and without FEC the eleventh lane stays empty. The FIFO entry of the large build carries 16
+bytes, because the replay of the codeword buffer sends up to two blocks per cycle.
 
 Bytes are forwarded only while alignment lock is held and HI_SER is low. In FEC mode the STATUS
 register of the RX PCS shows alignment lock as BLOCK_LOCK and HI_SER as HI_BER, and so does
@@ -86,8 +87,8 @@ the decoder, which finds up to 7 symbol errors or flags the codeword uncorrectab
 with a codeword in error in every codeword, and its result is known at most 132 ``rx_clk`` cycles
 after the codeword's last word. The result is counted in CODEWORDS, CORRECTED, CORRECTED_SYMBOLS
 and UNCORRECTABLE. The frames that a codeword with a nonzero syndrome touched are cancelled, as
-Cancel and settle describes. The codeword buffer, the corrected replay of cancelled frames and the
-bypass of correction are not part of this release, so a cancelled frame is lost.
+Cancel and settle describes, and the frames are read again with the corrections applied, as
+Codeword buffer and replay describes.
 
 HI_SER follows the high symbol error state of Clause 91. Symbol errors are counted over windows of
 SER.WINDOW codewords, with each uncorrectable codeword counted as 8. HI_SER is asserted as soon as
@@ -215,6 +216,174 @@ terminate lies and when its settle event comes. MAC_RX
 CANCELLED counts the frames with verdict VERDICT_CANCEL and the waiting frames settled with
 ``cancel``.
 
+Codeword buffer and replay
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every RX word of a port in FEC mode that belongs to a codeword received in alignment lock is
+written to the port's codeword buffer on ``rx_clk``, and the port's stream is read from the buffer
+by one reader. While the reader stands at the write point, which is the normal case, it is
+bypassed: the fast path described under Receive feeds the FIFO and the latency is that of the fast
+path. After a codeword with a nonzero syndrome the reader rewinds, reads the cancelled frames
+again with the decoder's corrections applied and catches up with the line, and the port then
+returns to the bypass.
+
+.. list-table:: Codeword buffer
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Capacity
+     - 1,024 RX words of 80 bits (15 codewords and 34 words), in 256 rows of four words of a
+       single-port RAM
+   * - Write
+     - One word per ``rx_clk`` cycle in alignment lock, gathered into a row and written when the row
+       is full, so at most one row write in four cycles
+   * - Read
+     - One row per access, so up to two words per cycle on average, in the cycles without a row
+       write
+   * - Reach
+     - The oldest 4 words are overwritten when a row completes, so the reader can read back 1,020
+       words behind the write point
+   * - Longest frame recovered
+     - 1,534 bytes on the line (MAX_LEN 1,518 with two VLAN tags, preamble and SFD), which spans at
+       fewer than 240 words from its start block to the check of its terminate codeword
+
+A codeword's state is kept with it in the buffer: its syndrome once formed, and for a nonzero
+syndrome the decoder result once it arrives (corrected with up to 7 symbol positions and values,
+or uncorrectable). A codeword is checked when its syndrome is known and decoded when, in
+addition, a nonzero syndrome has its decoder result.
+
+Rewind
+""""""
+
+A codeword with a nonzero syndrome rewinds the reader when CORRECT.BYPASS is clear and the port's
+stream has passed the codeword's first block, which the fast path always has. The rewind takes
+effect in the cycle after the syndrome is known and is counted in REWINDS. A nonzero syndrome of a
+codeword that the reader has not yet reached causes no rewind, because the reader will read it
+decoded.
+
+The restart point is the earlier of these two blocks:
+
+* the first block of the cancelled codeword, which is block 0, or block 4 in a codeword that
+  begins with the marker,
+* the start block of the frame that was in progress in the port's stream at that first block, if
+  any.
+
+The second is the start block of the earliest frame that touched the cancelled codeword, since
+every later frame that touched it starts inside it. A start block that an error destroyed is
+therefore still read again, because the restart point is at or before it. A restart point that
+lies more than 1,020 words before the write point cannot be read, and the reader then restarts at
+the first block of the cancelled codeword, so the earliest frame is lost.
+
+At the rewind the port's stream breaks as after loss of alignment (RX PCS, Codeword marks). The
+frame in progress is closed with ``cut`` (VERDICT_CUT), and the settle event of the break cancels
+every waiting frame of the port. The frames cancelled at a rewind are therefore those that the
+check of the codeword cancels (Cancel and settle), the frame in progress, and every other frame
+still waiting. All of them start at or after the restart point and are read again, except a frame
+lost to the reach above.
+
+Replay
+""""""
+
+The reader starts at the transcoded block before the one that holds the restart point, skipping
+the marker and the parity, and runs its own reverse transcoder and descrambler over it, so the
+descrambler and the restored nibble of the first control block are primed from the block before the
+restart point. Blocks before the restart point are dropped.
+
+As it reads, the reader applies each codeword's corrections to the words that hold the corrected
+symbols. It handles each codeword by its state when it reaches the codeword's first word:
+
+.. list-table:: Codewords read by the replay
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State of the codeword
+     - Read
+   * - Checked, zero syndrome
+     - As stored. ``cw_check`` comes with its ``cw_last``, with ``cw_bad`` clear.
+   * - Decoded, corrected
+     - With the corrections applied. ``cw_check`` comes with its ``cw_last``, with ``cw_bad``
+       clear.
+   * - Decoded, uncorrectable
+     - Every one of its blocks as an error block (control block type 0x1E with eight error
+       characters), so a frame that touches it gets a bad verdict. ``cw_check`` comes with its
+       ``cw_last``, with ``cw_bad`` set.
+   * - Checked, nonzero syndrome, not yet decoded
+     - Not read. The reader waits at the codeword's first word until the result arrives, at most
+       132 cycles after the codeword's last word.
+   * - Not yet checked
+     - As stored, with the cancel armed again. ``cw_check`` comes with the first entry that the
+       reader writes after the syndrome is known. A nonzero syndrome then rewinds again.
+
+The reader sends the port's stream as FIFO entries of up to 16 bytes. Each cycle in which the FIFO
+fill seen by the write side is below 6 it passes up to two blocks. A control block of type 0x1E
+whose eight characters are all idle is dropped and does not take one of the two places, so a
+backlog shrinks by the idle blocks of the line as well. An entry never holds bytes of two codewords,
+and its marks follow Codeword marks of the RX PCS, with one difference: ``cw_left`` is the number
+of words of the entry's codeword that had not been written to the buffer when the entry was
+written, which is the definition of the fast path for an entry at the write point.
+
+The reader returns the port to the bypass when all of the following hold in one cycle:
+
+* it has read every word written to the buffer,
+* no frame is in progress in its stream,
+* no frame is in progress in the fast path.
+
+The first entry of the fast path then follows the reader's last entry, with no break of the
+codeword stream. Until then the reader reads each word as it is written. BEHIND counts the cycles
+in which the port is not bypassed.
+
+If the oldest word that the reader still needs falls 1,020 words behind the write point, the
+replay is abandoned before its row is overwritten. The frame in progress is cut, the stream breaks
+as at a rewind, and the port returns to the bypass at the next start block of the fast path.
+OVERRUNS counts these.
+
+Replayed frames
+"""""""""""""""
+
+A replayed frame is a new frame for dzh_mac_rx and every unit after it. It gets a new frame id, a
+new verdict (waiting while a codeword that it touched is not yet checked, as in Cancel and settle),
+and is handled by dzh_feed like any late copy of its packet. Its RX stamp is the time at which its
+start block arrived on the wire. The line beat that carries its ``start`` also carries ``behind``,
+the number of RX words written to the buffer after the word that holds the start block, up to the
+word that the reader read last, and 0 on the bypass. The RX stamp of that frame is
+T(s) + ``RX_CORR`` - b x increment, where s is the cycle of ``ts.rx_sof`` as in Frame timestamps,
+b the ``behind`` of the beat and the increment the one held in cycle s. It equals the stamp that the
+frame would have had on the bypass when ``rx_clk`` and ``clk`` run at the same rate and the
+increment did not change.
+
+Bypass of correction
+""""""""""""""""""""
+
+With CORRECT.BYPASS set, no codeword rewinds the reader. A codeword with a nonzero syndrome still
+cancels the frames that touched it, and those frames are lost. The decoder still runs and is still
+counted. A write of CORRECT.BYPASS is seen on ``rx_clk`` through a synchronizer and applies to the
+next syndrome known after it. A replay in progress when it is set runs on to the write point.
+
+Resets and faults in a replay
+"""""""""""""""""""""""""""""
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Effect on the buffer and the reader
+   * - ``rx_rst``
+     - The buffer is emptied, every codeword state and decoder result is dropped and the port is
+       bypassed. The core side closes a frame in progress with ``cut`` as the Resets part of the
+       RX PCS states, and the settle event of the break cancels every waiting frame.
+   * - Loss of alignment lock
+     - As ``rx_rst``, without resetting the registers on ``rx_clk``. The buffer starts again with
+       the first codeword after lock is regained.
+   * - Change of CTRL.FEC or CTRL.RATE
+     - As loss of alignment, because it restarts alignment.
+   * - ``core_rst``
+     - The FIFO restarts as the Resets part of the RX PCS states, which breaks the codeword stream,
+       so the reader abandons the replay and the port is bypassed. CTRL.FEC and CORRECT.BYPASS return to 0
+       and the FEC counters are cleared.
+
 Transmit
 ^^^^^^^^
 
@@ -304,7 +473,8 @@ Resets and mode changes
 part of the RX PCS states. ``core_rst`` returns CTRL.FEC to 0 with CTRL.RATE, so the port restarts
 at 10G without FEC and must be set again. The FEC counters are cleared only by ``core_rst``. A
 write that changes CTRL.FEC restarts alignment on the RX side of the port, which cuts a frame in
-progress as lock loss does.
+progress as lock loss does. Codeword buffer and replay gives the effect of each on a replay in
+progress.
 
 Latency targets
 ^^^^^^^^^^^^^^^
@@ -322,3 +492,7 @@ the word that carries the first payload bit of the order's start block.
      - At most 2 cycles above the same pairing without FEC, spread at most 3 cycles
    * - 25G FEC order port, any feed port
      - At most 30 cycles, spread at most 7 cycles, the marker included
+
+After one cancel, with CORRECT.BYPASS clear and frames at line rate, the port must return to the
+bypass within 2,000 cycles of the rewind, with 64-byte and with 1,500-byte frames. No frame may be
+lost at dzh_mac_rx to a codeword that the decoder corrects.

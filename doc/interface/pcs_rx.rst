@@ -11,7 +11,9 @@ on ``rx_clk`` and reach ``clk`` through synchronizers.
 
 The datapath, the FIFO entry and the reader take the 80-bit word of 25G, which yields up to ten
 bytes and touches up to three blocks. With RS-FEC a word can yield eleven bytes (RS-FEC links,
-Receive), so the lanes of the large build are eleven wide in both modes. At 10G the word is in bits
+Receive), so the lanes of the large build are eleven wide in both modes, and the replay of an
+RS-FEC port sends up to 16 bytes per cycle (RS-FEC links, Codeword buffer and replay), so its FIFO
+entry is 16 bytes wide. At 10G the word is in bits
 31:0 of ``rx_word`` and the rest of the word is ignored. The small build has the 32-bit word only.
 There CTRL.RATE reads back what was written and has no effect on the datapath.
 

@@ -46,6 +46,10 @@ package dzh_regs_pkg;
   localparam int FEC_SER_WINDOW_W = 16;
   localparam int FEC_SER_LIMIT_LSB = 16;
   localparam int FEC_SER_LIMIT_W = 16;
+  localparam logic [15:0] FEC_CORRECT = 16'h000c;
+  localparam logic [31:0] FEC_CORRECT_RESET = 32'h00000000;
+  localparam int FEC_CORRECT_BYPASS_LSB = 0;
+  localparam int FEC_CORRECT_BYPASS_W = 1;
   localparam logic [15:0] FEC_CODEWORDS = 16'h0010;
   localparam logic [31:0] FEC_CODEWORDS_RESET = 32'h00000000;
   localparam logic [15:0] FEC_CORRECTED = 16'h0014;
@@ -60,6 +64,12 @@ package dzh_regs_pkg;
   localparam logic [31:0] FEC_MARKER_ERRORS_RESET = 32'h00000000;
   localparam logic [15:0] FEC_CANCELLED = 16'h0028;
   localparam logic [31:0] FEC_CANCELLED_RESET = 32'h00000000;
+  localparam logic [15:0] FEC_REWINDS = 16'h002c;
+  localparam logic [31:0] FEC_REWINDS_RESET = 32'h00000000;
+  localparam logic [15:0] FEC_BEHIND = 16'h0030;
+  localparam logic [31:0] FEC_BEHIND_RESET = 32'h00000000;
+  localparam logic [15:0] FEC_OVERRUNS = 16'h0034;
+  localparam logic [31:0] FEC_OVERRUNS_RESET = 32'h00000000;
 
   // feed
   localparam logic [15:0] FEED_BLOCK = 16'h0000;

@@ -260,6 +260,22 @@ module dzh_serdes_rx_bfm
     gearbox_bits += count;
   endfunction
 
+  // codeword that will carry the character chars after the next one to be taken
+  function automatic longint codeword_of_char(longint chars);
+    int slot = fec_group_size + int'((char_pos + chars) / 8 - char_pos / 8);
+    int xcount = fec_xcount;
+    longint number = fec_current;
+    for (int g = 0; g < slot / 4; g++) begin
+      xcount++;
+      if (xcount == FEC_XBLOCKS) begin
+        xcount = 0;
+        number++;
+        if ((number - fec_origin) % fec_spacing == 0) xcount = 1;
+      end
+    end
+    return number;
+  endfunction
+
   // RS-FEC API
   task automatic set_fec(bit on, int spacing = 1024);
     fec_want = on;
@@ -284,6 +300,29 @@ module dzh_serdes_rx_bfm
     else fec_errors[target] = pattern;
   endfunction
 
+  // Random errors touch parity symbols only, so the bytes that the fast path forwards before the
+  // check stay those of the frame and the model can follow them.
+  longint fec_random_last = -1000000;
+
+  function automatic void fec_random_errors();
+    fec_codeword_t pattern = '0;
+    int count;
+    if (rx_fec_random_odds[PORT] <= 0 || fec_current - fec_random_last < rx_fec_random_gap[PORT] ||
+        $urandom_range(rx_fec_random_odds[PORT] - 1) != 0)
+      return;
+    count = $urandom_range((rx_fec_random_most[PORT] > 0) ? rx_fec_random_most[PORT] : 7, 1);
+    for (int placed = 0; placed < count;) begin
+      int index = FEC_K + $urandom_range(FEC_PARITY - 1);
+      if (fec_symbol(pattern, index) != 0) continue;
+      fec_set_symbol(pattern, index, fec_symbol_t'($urandom_range(1023, 1)));
+      placed++;
+    end
+    if (fec_errors.exists(fec_current)) fec_errors[fec_current] ^= pattern;
+    else fec_errors[fec_current] = pattern;
+    fec_random_last = fec_current;
+    rx_fec_random_hits[PORT]++;
+  endfunction
+
   function automatic void fec_clear_counts();
     fec_codewords = 0;
     fec_corrected = 0;
@@ -306,6 +345,8 @@ module dzh_serdes_rx_bfm
     if (!fec_on) return;
     fec_current = fec_next++;
     fec_xcount = 0;
+    if (frame != null && frame.fec) frame.bytes_before[fec_current] = (frame_pos > 8) ? frame_pos - 8 : 0;
+    fec_random_errors();
     sent_start.push_back(stream_base + gearbox_bits);
     sent_bits.push_back('0);
     sent_number.push_back(fec_current);
@@ -362,6 +403,7 @@ module dzh_serdes_rx_bfm
     // codewords of the frames with marks here
     foreach (group_sof_frames[i]) begin
       group_sof_frames[i].cw_first = fec_current;
+      group_sof_frames[i].start_word = (FEC_XBLOCK_BITS * fec_xcount) / FEC_WORD_BITS;
       if (group_sof_frames[i].ghost) ghost = 1;
 
       // bit 0 set turns the group into four data blocks, which are dropped outside a frame
@@ -412,6 +454,8 @@ module dzh_serdes_rx_bfm
       longint number = sent_number.pop_front();
       void'(sent_start.pop_front());
       if (count != 0) rx_cw_bad[PORT][number] = 1;
+      if (count < 0) rx_cw_lost[PORT][number] = 1;
+      rx_cw_end_edge[PORT][number] = longint'(core_edge);
       rx_cw_checked[PORT] = number;
       if (sent_marker.pop_front()) begin
         fec_markers++;
@@ -493,6 +537,7 @@ module dzh_serdes_rx_bfm
         ctrl  = 1;
         value = XC_TERM;
         rx_done.push_back(frame);
+        if (frame.fec) rx_fec_wire[PORT].push_back(frame);
         frame = null;
         rx_current[PORT] = null;
         rx_frames_sent[PORT]++;

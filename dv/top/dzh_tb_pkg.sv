@@ -60,6 +60,15 @@ package dzh_tb_pkg;
     // in RS-FEC mode the frame waits in idle until its last byte ends the last block of a
     // codeword, which needs a length that is a multiple of 4
     bit      end_codeword;
+
+    // RS-FEC replay: the RX word of the start block within its codeword, the frame bytes placed
+    // before each codeword that the frame runs into, and the copy read again from the buffer
+    int      start_word        = -1;
+    int      bytes_before[longint];
+    bit      replayed;
+    bit      errored;
+    bit      fast_seen;
+    tb_frame original;
   endclass
 
   // core edge counter, advanced with a nonblocking assignment so that every
@@ -111,6 +120,17 @@ package dzh_tb_pkg;
   longint rx_cw_open[NUM_PORTS];
   int rx_cw_left[NUM_PORTS];
   tb_frame rx_done[$];
+
+  // every frame of an RS-FEC line in wire order, lost or not, the codewords the decoder could not
+  // correct, the core edge after the last word of each codeword, and random symbol errors (one
+  // codeword in rx_fec_random_odds carries 1 to rx_fec_random_most of them)
+  tb_frame rx_fec_wire[NUM_PORTS][$];
+  bit rx_cw_lost[NUM_PORTS][longint];
+  longint rx_cw_end_edge[NUM_PORTS][longint];
+  int rx_fec_random_odds[NUM_PORTS];
+  int rx_fec_random_most[NUM_PORTS];
+  int rx_fec_random_gap[NUM_PORTS];
+  longint rx_fec_random_hits[NUM_PORTS];
 
   tb_frame tx_frames[NUM_PORTS][$];
   tb_frame tx_peer[NUM_PORTS][$];

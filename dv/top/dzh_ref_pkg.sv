@@ -478,6 +478,7 @@ package dzh_ref_pkg;
 
     function automatic bit fec_busy();
       foreach (waiting[p]) if (waiting[p].size() > 0) return 1;
+      foreach (fec_correct[p]) if (fec_correct[p] && wire_next[p] < rx_fec_wire[p].size()) return 1;
       return 0;
     endfunction
 
@@ -530,8 +531,131 @@ package dzh_ref_pkg;
       end
     endfunction
 
+    // Correction on an RS-FEC port. Its frames are taken from the BFM's wire list in order, each
+    // once its last codeword is checked. A nonzero syndrome rewinds the reader unless the reader
+    // is still behind an earlier one (within two codewords of it), which the tests keep apart
+    // from the next error by far more than the return to the bypass takes.
+    bit fec_correct[NUM_PORTS];
+    int wire_next[NUM_PORTS];
+    longint cw_applied[NUM_PORTS];
+    longint last_bad[NUM_PORTS];
+    longint rewinds[NUM_PORTS];
+    longint replayed_frames[NUM_PORTS];
+    longint replay_lost[NUM_PORTS];
+    longint cut_at_rewind[NUM_PORTS];
+    longint cancel_at_rewind[NUM_PORTS];
+    longint frames_either[NUM_PORTS];
+    localparam int REWIND_RUN = 2;
+
+    function automatic void fec_set_correct(int port, bit on);
+      fec_correct[port] = on;
+      wire_next[port] = rx_fec_wire[port].size();
+      cw_applied[port] = rx_cw_checked[port];
+      last_bad[port] = -100;
+    endfunction
+
+    // Frame bytes written to the FIFO before a rewind at the check of codeword c: those before
+    // codeword c + 1 and about three RX words more. Tests keep message edges clear of this.
+    function automatic int rewind_kept(tb_frame frame, longint c);
+      int kept = frame.bytes_before.exists(c + 1) ? frame.bytes_before[c+1] + 24 : 16;
+      return (kept < frame.data.size()) ? kept : frame.data.size() - 1;
+    endfunction
+
+    // what the fast path made of a frame when codeword c rewound the reader
+    function automatic void rewind_fast_copy(tb_frame frame, longint c);
+      bit known = frame.cw_last >= 0;
+      bit ended = known && (frame.cw_last <= c || frame.cw_last == c + 1 && frame.term_word <= 1);
+      bit unsure = known && frame.cw_last == c + 1 && frame.term_word >= 2 && frame.term_word <= 4;
+      bit started = frame.cw_first <= c || frame.cw_first == c + 1 && frame.start_word <= 1;
+      bit maybe = frame.cw_first == c + 1 && frame.start_word >= 2 && frame.start_word <= 4;
+      int port = frame.port;
+      if (frame.kill_start) return;
+      if (ended || unsure) begin
+        frame.fast_seen = 1;
+        frame.cancel = 1;
+        if (rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt) begin
+          cancel_at_rewind[port]++;
+          if (unsure) cancel_either[port]++;
+          else cancel_settled[port]++;
+        end
+        rx_whole(frame);
+      end else if (started || maybe) begin
+        frame.fast_seen = 1;
+        cut_at_rewind[port]++;
+        if (maybe) frames_either[port]++;
+        if (port >= NUM_FEED_PORTS) rx_cut_host_now(frame);
+        else rx_broken_now(frame, rewind_kept(frame, c));
+      end
+    endfunction
+
+    // the copy that the reader sends from the decoded codewords
+    function automatic void replay_copy(tb_frame frame);
+      tb_frame copy;
+      longint lost = -1;
+      for (longint k = frame.cw_first; k <= frame.cw_last; k++)
+        if (lost < 0 && rx_cw_lost[frame.port].exists(k)) lost = k;
+      if (frame.ghost || lost == frame.cw_first) begin
+        if (!frame.ghost) replay_lost[frame.port]++;
+        return;
+      end
+      copy = new();
+      copy.data = frame.data;
+      copy.port = frame.port;
+      copy.fec = 1;
+      copy.byte_time = frame.byte_time;
+      copy.sof_cycle = frame.sof_cycle;
+      copy.sof_time = frame.sof_time;
+      copy.cw_first = frame.cw_first;
+      copy.cw_last = frame.cw_last;
+      copy.corrupt = 0;
+      copy.replayed = 1;
+      copy.original = frame;
+      if (lost > 0) begin
+        int kept = frame.bytes_before.exists(lost) ? frame.bytes_before[lost] : 0;
+        copy.data = frame.data[0:kept-1];
+        copy.errored = 1;
+        replay_lost[frame.port]++;
+      end
+      if (frame.fast_seen) replayed_frames[frame.port]++;
+      rx_whole(copy);
+    endfunction
+
+    // frames of a corrected port whose codewords are all checked, and the rewinds on the way
+    function automatic void fec_replay_step(int port);
+      tb_frame current = rx_current[port];
+      while (cw_applied[port] < rx_cw_checked[port]) begin
+        longint c = cw_applied[port] + 1;
+
+        // the frame on the wire must be known before a rewind can tell its fate
+        if (rx_cw_bad[port].exists(c) && c > last_bad[port] + REWIND_RUN && current != null &&
+            current.fec && !(current.cw_first > c + 1 || current.cw_first < 0 && rx_cw_open[port] > c + 1))
+          return;
+        cw_applied[port] = c;
+        if (rx_cw_bad[port].exists(c)) begin
+          if (c > last_bad[port] + REWIND_RUN) begin
+            rewinds[port]++;
+            for (int i = wire_next[port]; i < rx_fec_wire[port].size(); i++)
+              if (rx_fec_wire[port][i].cw_last >= 0 || rx_fec_wire[port][i].cw_first >= 0)
+                rewind_fast_copy(rx_fec_wire[port][i], c);
+          end
+          last_bad[port] = c;
+        end
+        while (wire_next[port] < rx_fec_wire[port].size()) begin
+          tb_frame frame = rx_fec_wire[port][wire_next[port]];
+          bit touched_bad = 0;
+          if (frame.cw_last < 0 || frame.cw_last > c) break;
+          wire_next[port]++;
+          for (longint k = frame.cw_first; k <= frame.cw_last; k++)
+            if (rx_cw_bad[port].exists(k)) touched_bad = 1;
+          if (touched_bad || frame.fast_seen || frame.kill_start || frame.ghost) replay_copy(frame);
+          else if (!frame.lost) rx_whole(frame);
+        end
+      end
+    endfunction
+
     // every RX frame passes here when it has ended on the wire
     function automatic void rx_frame(tb_frame frame);
+      if (frame.fec && fec_correct[frame.port]) return;
       if (frame.fec || waiting[frame.port].size() > 0) hold_frame(frame, RX_WHOLE);
       else rx_whole(frame);
     endfunction
@@ -541,6 +665,7 @@ package dzh_ref_pkg;
       int port = frame.port;
       frame_ids[port]++;
       frame.frame_id = frame_ids[port] - 1;
+      if (frame.errored && info.verdict != VERDICT_PREAMBLE) info.verdict = VERDICT_ERROR;
       if (frame.corrupt && info.verdict == VERDICT_GOOD) info.verdict = VERDICT_FCS;
       if (frame.cancel && info.verdict == VERDICT_GOOD) info.verdict = VERDICT_CANCEL;
       verdicts[port][info.verdict]++;
@@ -611,6 +736,7 @@ package dzh_ref_pkg;
     function automatic void tick(longint cycle);
       now = cycle;
       for (int p = 0; p < NUM_PORTS; p++) if (waiting[p].size() > 0) release_frames(p);
+      for (int p = 0; p < NUM_PORTS; p++) if (fec_correct[p]) fec_replay_step(p);
       for (int v = 0; v < NUM_VENUES; v++)
       for (int line = 0; line < 2; line++)
       if (line_frames[v][line].size() > 0 && now - head_since[v][line] >= longint'(hold[v]))
@@ -1148,7 +1274,7 @@ package dzh_ref_pkg;
     // while it waits, so only the trigger frame itself decides.
     function automatic bit trigger_good(tb_frame frame);
       return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt &&
-          !frame.cancel;
+          !frame.cancel && !frame.errored;
     endfunction
 
     // The payload length of the template committed when the order is accepted, 0 before the

@@ -703,9 +703,10 @@ task automatic check_good_given(input int port);
     tb_error($sformatf("port %0d: MAC_RX GOOD reads %0d, expected %0d to %0d (%0d settled good, %0d waiting and cancelled, %0d either way)",
                        port, good, low, high, model.verdicts[port][VERDICT_GOOD],
                        model.cancel_settled[port], model.cancel_either[port]));
-  if (longint'(bad) + longint'(good) != model.frame_ids[port])
-    tb_error($sformatf("port %0d: PARSE BAD_FRAME reads %0d with %0d good, expected %0d frames",
-                       port, bad, good, model.frame_ids[port]));
+  if (longint'(bad) + longint'(good) > model.frame_ids[port] ||
+      longint'(bad) + longint'(good) < model.frame_ids[port] - model.frames_either[port])
+    tb_error($sformatf("port %0d: PARSE BAD_FRAME reads %0d with %0d good, expected %0d frames (%0d of them maybe not cut at a rewind)",
+                       port, bad, good, model.frame_ids[port], model.frames_either[port]));
 endtask
 
 task automatic wait_quiet(input int cycles);

@@ -265,5 +265,6 @@ module dzh_top_tb;
   `include "dzh_top_tests_hostframe.svh"
   `include "dzh_top_tests_fec.svh"
   `include "dzh_top_tests_fec_cancel.svh"
+  `include "dzh_top_tests_fec_replay.svh"
 
 endmodule

@@ -558,6 +558,7 @@ task automatic test_fec_symbol_errors();
   setup_session(1, 1, MODE_ABORTABLE);
   for (int k = 0; k < 8; k++) trade_rule(0, k, k % 2, 1'(k / 4), 50);
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
 
   for (int n = 0; n < frames; n++) begin
     bit parity_only = (n % 4 == 3);

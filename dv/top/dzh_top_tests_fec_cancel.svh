@@ -95,6 +95,7 @@ task automatic test_fec_cancel_single();
   setup_session(1, 1, MODE_ABORTABLE);
   for (int k = 0; k < 8; k++) trade_rule(0, k, k % 2, 1'(k / 4), 50);
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
 
   for (int n = 0; n < cases; n++) begin
     int kind = n % 3;
@@ -156,6 +157,7 @@ task automatic test_fec_settle_burst();
   for (int s = 0; s < NUM_SESSIONS; s++) setup_session(s, s % NUM_ORDER_PORTS, MODE_ABORTABLE);
   for (int k = 0; k < 8; k++) trade_rule(0, k, k, 1'(k / 4), 50);
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
 
   for (int n = 0; n < frames; n++) begin
     bit fit = n % 16 == 15;
@@ -250,6 +252,7 @@ task automatic test_fec_start_errors();
   setup_session(1, 0, MODE_ABORTABLE);
   for (int k = 0; k < 8; k++) trade_rule(0, k, k % 2, 1'(k / 4), 50);
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
   una = model.sessions[0].iss;
 
   // feed port: a clean trade, then a trade whose start is destroyed, with its copy on line B
@@ -354,6 +357,7 @@ task automatic test_fec_cancel_counters();
   setup_session(1, 1, MODE_ABORTABLE);
   for (int k = 0; k < 8; k++) trade_rule(0, k, k % 2, 1'(k / 4), 50);
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
 
   for (int n = 0; n < frames; n++) begin
     int kind = $urandom_range(6);
@@ -464,6 +468,7 @@ task automatic test_fec_cancel_reset();
   set_pair_rates(1, 1);
   setup_reset_trading();
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
   port_impaired[0] = 1;
   cancel_send_alone(0, cancel_trades(300, '{0}, '{1}));
 
@@ -564,6 +569,7 @@ task automatic test_fec_cancel_reset();
   set_pair_rates(1, 1);
   setup_reset_trading();
   set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 1);
   port_impaired[0] = 1;
   cancel_send_alone(0, slow_path_frame());
   cancel_send_alone(0, cancel_trades(300, '{0}, '{4}));

@@ -784,6 +784,143 @@ wait. The other RS-FEC tests and ``top_main_path`` were not run on this testbenc
    * - ``fec_symbol_errors``
      - 24 frames, 18 with errors in their data symbols.
 
+Corrected replay
+~~~~~~~~~~~~~~~~
+
+A port in FEC mode reads its stream from the codeword buffer, and after a codeword with a nonzero
+syndrome the reader rewinds and reads the cancelled frames again with the corrections applied.
+The cancel tests above set CORRECT.BYPASS, so that they keep checking the cancel without replay.
+The replay tests leave it clear.
+
+The RX BFM keeps every frame of an FEC port in wire order, including frames whose start an error
+destroyed and frames that errors made out of idle. It records for each frame the RX word of its
+start block within its codeword and the number of frame bytes placed before each later codeword,
+and for each codeword whether its model decoder could correct it. It can place symbol errors in
+the codeword that will carry a given character, so a test can hit the codeword of a frame's
+terminate, and it can put 1 to 7 random parity symbol errors into one codeword in a given number,
+at least a given number of codewords apart.
+
+With correction on, the reference model takes the frames of a port from that list, each once its
+last codeword has been checked. A nonzero syndrome rewinds the reader unless it comes within two
+codewords of the last one, in which case the reader is still waiting behind it and reads the
+codeword decoded. At a rewind the model settles the frames that the fast path had seen:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Frame at the rewind of codeword c
+     - Model
+   * - Terminate in c or earlier, or in RX word 0 or 1 of c + 1
+     - Cancelled (a waiting verdict settled with cancel, or its own bad reason)
+   * - Terminate in RX word 2 to 4 of c + 1
+     - Cancelled or cut, so MAC_RX GOOD is checked within a range
+   * - Started in c or earlier, or in RX word 0 or 1 of c + 1, and not ended
+     - Cut, with the bytes before c + 1 and 24 more shown to the feed
+   * - Started in RX word 2 to 4 of c + 1
+     - Cut or not seen, so the number of frames is checked within a range
+   * - Start destroyed by an error
+     - Not seen
+
+Every frame from the earliest one that the rewind touched is then read again as a new frame with
+a new frame id and the RX stamp of its first arrival. A frame made out of idle is not read again.
+A frame that starts in an uncorrectable codeword is lost, and one that runs into such a codeword
+ends there with VERDICT_ERROR and the bytes placed before it. The copies then pass through the
+feed, dzh_ord and the slow path like any other frame, so a packet already taken from the
+cancelled copy is dropped as a duplicate and its range stays tainted. REWINDS must equal the
+model's rewinds and OVERRUNS must read zero. BEHIND must be nonzero after a rewind and at most
+2,000 cycles for each rewind (the return target). The tests keep message edges of feed packets
+away from the point where the fast path is cut, keep errors either in consecutive codewords or at
+least 40 codewords apart, and use random errors in parity symbols only, so that the bytes that
+the fast path forwards before the check are those of the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``fec_replay_leading``
+     - large
+     - Six trade packets of 1,500 bytes on FEC line A of venue 0 for an immediate and an
+       abortable session, each with 1 to 3 parity symbol errors in the codeword of its
+       terminate, and a copy on line B once A has settled. Every packet must be cancelled,
+       tainted and read again, the replay and the copy must be dropped as duplicates, the
+       abortable orders aborted, the immediate orders logged unconfirmed, and the book must hold
+       what the cancelled packets wrote.
+   * - ``fec_replay_start``
+     - large
+     - On FEC feed port 0 a trade and a slow-path frame whose start blocks are destroyed, which
+       must arrive once from the replay with their orders sent, and slow-path frames made out of
+       idle, which must be cancelled and not read again. On FEC order port 0 an ACK made out of
+       idle must leave SND_UNA alone and an ACK whose start is destroyed must move it.
+   * - ``fec_replay_return_64``, ``fec_replay_return_1500``
+     - large
+     - Packets of 64 and of 1,500 bytes at line rate on both FEC lines of venue 0, with one
+       parity error on line A once the stream runs. BEHIND, the cycles from the rewind to the
+       return to the bypass, must be at most 2,000. The feed must report no gap and no
+       malformed packet and count every message once, and line B must not rewind.
+   * - ``fec_replay_uncorrectable``
+     - large
+     - Four bursts of 24 back-to-back slow-path frames on FEC feed port 0, each with 8 to 14
+       parity symbols in error in one codeword. The frames of that codeword must be lost or end
+       with VERDICT_ERROR as the model gives, and the decoder counters must match the BFM.
+   * - ``fec_replay_consecutive``
+     - large
+     - Six trade packets of 1,500 bytes with parity errors in the codeword of the terminate and
+       the one before it, and in every second case in the one after it too. Each run must give
+       one rewind, the cut copy's trades in its first 420 bytes must fire orders from a bad
+       frame, and the book must match the model.
+   * - ``fec_replay_marker_parity``
+     - large
+     - Slow-path frames on FEC feed port 0 (SPACING 16) with 1 to 7 parity symbols in error or
+       1 to 8 bit errors in a marker, alternately. Each must rewind, alignment must hold and
+       MARKER_ERRORS must count the markers.
+   * - ``fec_replay_bypass``
+     - large
+     - The case of ``fec_replay_leading`` with CORRECT.BYPASS set for two packets, which must be
+       lost with no rewind and traded from line B, and clear for two more, which must be read
+       again. REWINDS must read 2.
+   * - ``fec_replay_line_rate_64``, ``fec_replay_line_rate_1500``
+     - large
+     - 1,500 packets of 64 bytes and 120 of 1,500 bytes at line rate on both FEC lines of venue 0
+       with random correctable parity errors, each codeword in error at least 40 codewords after
+       the last. The feed must count every message once with no gap, MAC_RX GOOD must be at
+       least the number of frames sent, and every rewind must return within 2,000 cycles.
+       ``make test-long`` runs both with 20,000 frames per port
+       (``dv/lists/long/top_fec_long.tests``).
+
+The review rows of the RS-FEC links are covered by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Finding
+     - Tests
+   * - F1
+     - 7 or 8 verdicts waiting on one codeword, and a terminate in the next codeword
+     - ``fec_settle_burst``
+   * - F2
+     - A symbol error inside an accepted packet on the leading line
+     - ``fec_replay_leading``, ``fec_cancel_single``, ``fec_replay_bypass``. The errors lie in
+       parity symbols or in data symbols away from the trades, so no test changes a price. The
+       BFM does not work out the bytes that a data symbol error gives after descrambling, so
+       the model could not predict a wrong price in the book.
+   * - F3
+     - The return to the fast path after one cancel at line rate
+     - ``fec_replay_return_64``, ``fec_replay_return_1500``, ``fec_replay_line_rate_64``,
+       ``fec_replay_line_rate_1500``
+   * - F4
+     - Errors that destroy a start block and that create one
+     - ``fec_replay_start``, ``fec_start_errors``
+   * - F5
+     - Latency with an FEC feed port and with an FEC order port
+     - ``fec_latency_feed``, ``fec_latency_order`` and the 10,000-trigger runs of
+       ``dv/lists/long/top_fec_long.tests``
+
 Not yet checked
 ~~~~~~~~~~~~~~~
 
@@ -805,6 +942,10 @@ Not yet checked
   at the top level. The pcs_rx tests cover them.
 * The counter MAC_RX CANCELLED, which has no register yet, and the cancel of verdicts that wait
   when a mode change or a FIFO overflow cuts an FEC port.
+* A replay cut by loss of alignment, rx_rst or core_rst, or by a change of CTRL.FEC, and an
+  overrun of the codeword buffer. No replay test drives them.
+* A rewind while the reader is between 3 and 40 codewords behind an earlier one, where the model
+  cannot tell whether the reader has reached the codeword.
 * The loss of alignment with a verdict waiting. Lock falls a few words into the codeword of the
   fourth bad marker, after the check of the codeword before it, so no frame can then be waiting,
   and ``fec_cancel_reset`` keeps the line idle there.

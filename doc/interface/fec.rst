@@ -334,8 +334,8 @@ The first entry of the fast path then follows the reader's last entry, with no b
 codeword stream. Until then the reader reads each word as it is written. BEHIND counts the cycles
 in which the port is not bypassed.
 
-If the oldest word that the reader still needs falls 1,020 words behind the write point, the
-replay is abandoned before its row is overwritten. The frame in progress is cut, the stream breaks
+The row that holds the reader's read point would be overwritten when the word being written is
+1,024 words ahead of the read point. The replay is then abandoned instead. The frame in progress is cut, the stream breaks
 as at a rewind, and the port returns to the bypass at the next start block of the fast path.
 OVERRUNS counts these.
 

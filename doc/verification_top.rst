@@ -863,9 +863,10 @@ the fast path forwards before the check are those of the frame.
        malformed packet and count every message once, and line B must not rewind.
    * - ``fec_replay_uncorrectable``
      - large
-     - Four bursts of 24 back-to-back slow-path frames on FEC feed port 0, each with 8 to 14
-       parity symbols in error in one codeword. The frames of that codeword must be lost or end
-       with VERDICT_ERROR as the model gives, and the decoder counters must match the BFM.
+     - Four runs of slow-path frames on FEC feed port 0, about three to a codeword because the
+       slow path holds four waiting frames of a port, each run with 8 to 14 parity symbols in
+       error in one codeword. The frames of that codeword must be lost or end with
+       VERDICT_ERROR as the model gives, and the decoder counters must match the BFM.
    * - ``fec_replay_consecutive``
      - large
      - Six trade packets of 1,500 bytes with parity errors in the codeword of the terminate and
@@ -874,9 +875,10 @@ the fast path forwards before the check are those of the frame.
        frame, and the book must match the model.
    * - ``fec_replay_marker_parity``
      - large
-     - Slow-path frames on FEC feed port 0 (SPACING 16) with 1 to 7 parity symbols in error or
-       1 to 8 bit errors in a marker, alternately. Each must rewind, alignment must hold and
-       MARKER_ERRORS must count the markers.
+     - Slow-path frames on FEC feed port 0 (SPACING 16), about two to a codeword, with 1 to 7
+       parity symbols in error or 1 to 8 bit errors in a marker, alternately. Each must rewind,
+       alignment must hold, and MARKER_ERRORS must stay zero, because a marker within 8 bits is
+       valid.
    * - ``fec_replay_bypass``
      - large
      - The case of ``fec_replay_leading`` with CORRECT.BYPASS set for two packets, which must be
@@ -890,6 +892,16 @@ the fast path forwards before the check are those of the frame.
        least the number of frames sent, and every rewind must return within 2,000 cycles.
        ``make test-long`` runs both with 20,000 frames per port
        (``dv/lists/long/top_fec_long.tests``).
+   * - ``fec_replay_resets``
+     - large
+     - A replay on FEC feed port 0, started by a parity error among 1,500-byte packets, ended in
+       turn by rx_rst, by loss of alignment (four markers with more than 8 bits in error and a
+       parity error in the codeword before the fourth), by clearing CTRL.FEC and by core_rst.
+       After rx_rst and core_rst an AXI4-Lite write and read must be taken in the first cycle,
+       and after core_rst CORRECT, REWINDS and BEHIND must read zero. After each event six new
+       frames must be counted good, BEHIND must stay still and OVERRUNS must read zero. The
+       frames of the abandoned replay are not predicted, so the feed and MAC counters are not
+       compared at the end.
 
 The review rows of the RS-FEC links are covered by these tests:
 
@@ -942,8 +954,8 @@ Not yet checked
   at the top level. The pcs_rx tests cover them.
 * The counter MAC_RX CANCELLED, which has no register yet, and the cancel of verdicts that wait
   when a mode change or a FIFO overflow cuts an FEC port.
-* A replay cut by loss of alignment, rx_rst or core_rst, or by a change of CTRL.FEC, and an
-  overrun of the codeword buffer. No replay test drives them.
+* The frames of a replay that rx_rst, loss of alignment, a change of CTRL.FEC or core_rst ends,
+  and an overrun of the codeword buffer, which no test drives.
 * A rewind while the reader is between 3 and 40 codewords behind an earlier one, where the model
   cannot tell whether the reader has reached the codeword.
 * The loss of alignment with a verdict waiting. Lock falls a few words into the codeword of the

@@ -554,6 +554,14 @@ package dzh_ref_pkg;
       last_bad[port] = -100;
     endfunction
 
+    // rx_rst, loss of alignment, a mode change or core_rst in a replay: what the buffer held is
+    // gone and the model follows the port again from the next frame on the wire
+    function automatic void fec_replay_abandon(int port);
+      wire_next[port] = rx_fec_wire[port].size();
+      cw_applied[port] = rx_cw_checked[port];
+      last_bad[port] = -100;
+    endfunction
+
     // Frame bytes written to the FIFO before a rewind at the check of codeword c: those before
     // codeword c + 1 and about three RX words more. Tests keep message edges clear of this.
     function automatic int rewind_kept(tb_frame frame, longint c);

@@ -265,9 +265,10 @@ task automatic test_fec_replay_return();
   finish_counters = 0;
 endtask
 
-// Slow-path frames back to back on feed port 0 with 8 to 14 parity symbols in error in one
-// codeword, which the decoder cannot correct. The replay reads its blocks as error blocks: a
-// frame that runs into it ends there with VERDICT_ERROR and frames that start in it are lost.
+// Slow-path frames on feed port 0, about three to a codeword (the slow path holds four waiting
+// frames of a port), with 8 to 14 parity symbols in error in one codeword, which the decoder
+// cannot correct. The replay reads its blocks as error blocks: a frame that runs into it ends
+// there with VERDICT_ERROR and frames that start in it are lost.
 task automatic test_fec_replay_uncorrectable();
   int cases;
   int ports[$] = '{0};
@@ -279,14 +280,18 @@ task automatic test_fec_replay_uncorrectable();
   set_modes(ports, 1, 1);
   fec_set_bypass(ports, 0);
   for (int n = 0; n < cases; n++) begin
-    tb_frame burst[$];
-    for (int i = 0; i < 24; i++) begin
-      burst.push_back(slow_path_frame());
-      send_frame(0, burst[$]);
+    longint target = -1;
+    for (int i = 0; i < 14; i++) begin
+      tb_frame frame = slow_path_frame();
+      send_frame(0, frame);
+      wait_frame_done(frame);
+      if (i == 2) begin
+        target = replay_next_codeword(0) + 1;
+        fec_inject(0, 1, $urandom_range(14, 8), 514);
+      end
+      repeat ($urandom_range(24, 16)) @(posedge core_clk);
     end
-    wait_frame_done(burst[4]);
-    fec_inject(0, 1, $urandom_range(14, 8), 514);
-    wait_frame_done(burst[$]);
+    while (rx_cw_checked[0] < target + 1) @(posedge core_clk);
     cancel_wait_model();
     repeat (3 * FEC_CW_CYCLES) @(posedge core_clk);
     wait_settled(300);
@@ -338,8 +343,9 @@ task automatic test_fec_replay_consecutive();
   check_replay_counts(0, "consecutive", 2000 * cases);
 endtask
 
-// Slow-path frames on feed port 0 with errors in parity symbols only and in the marker only,
-// up to 8 marker bits so that alignment holds. Either rewinds the reader.
+// Slow-path frames on feed port 0, about two to a codeword, with errors in parity symbols only
+// and in the marker only, alternately. Up to 8 marker bits are in error, so alignment holds and
+// no marker error is counted, but the codeword's syndrome is nonzero and the reader rewinds.
 task automatic test_fec_replay_marker_parity();
   int cases;
   int ports[$] = '{0};
@@ -353,23 +359,23 @@ task automatic test_fec_replay_marker_parity();
   set_modes(ports, 1, 1);
   fec_set_bypass(ports, 0);
   for (int n = 0; n < cases; n++) begin
-    tb_frame burst[$];
     bit marker = n % 2 == 1 && fec_next_marker() != marker_hit;
     longint target;
-    for (int i = 0; i < 12; i++) begin
-      burst.push_back(slow_path_frame());
-      send_frame(0, burst[$]);
-      repeat ($urandom_range(40, 4)) @(posedge core_clk);
-    end
     if (marker) begin
       marker_hit = fec_next_marker();
+      target = marker_hit;
       fec_corrupt_marker(0, 0, $urandom_range(8, 1));
       markers++;
     end else begin
       target = replay_next_codeword(0) + 1;
       fec_inject(0, 1, $urandom_range(7, 1), 514);
     end
-    while (rx_cw_checked[0] < ((marker) ? marker_hit : target)) @(posedge core_clk);
+    while (rx_cw_checked[0] < target + 1) begin
+      tb_frame frame = slow_path_frame();
+      send_frame(0, frame);
+      wait_frame_done(frame);
+      repeat ($urandom_range(40, 25)) @(posedge core_clk);
+    end
     cancel_wait_model();
     repeat (50 * FEC_CW_CYCLES) @(posedge core_clk);
     wait_settled(300);
@@ -378,9 +384,10 @@ task automatic test_fec_replay_marker_parity();
   $display("FEC_REPLAY %0d marker errors and %0d parity errors", markers, cases - markers);
   if (model.rewinds[0] != cases)
     tb_error($sformatf("the model gives %0d rewinds, the case needs %0d", model.rewinds[0], cases));
+  if (model.cancel_at_rewind[0] + model.cut_at_rewind[0] == 0)
+    tb_error("no frame was cancelled or cut at a rewind");
   repeat ((fec_spacing + 3) * FEC_CW_CYCLES + 200) @(posedge core_clk);
-  reg_expect(fec_port_addr(8'd0, FEC_MARKER_ERRORS), 32'(markers), "MARKER_ERRORS of port 0");
-  reg_expect(fec_port_addr(8'd0, FEC_STATUS), 32'h1, "alignment lock without HI_SER on port 0");
+  check_fec_counts(0, "marker and parity");
   check_replay_counts(0, "marker and parity", 2000 * cases);
 endtask
 
@@ -473,6 +480,169 @@ task automatic test_fec_replay_line_rate();
   finish_counters = 0;
 endtask
 
+// 1,500-byte filler packets back to back on feed port 0 with a parity error in the third
+// codeword. Returns 20 cycles after that codeword's last word, while the reader waits for its
+// decoder result, so the replay is in progress.
+task automatic replay_mid(output tb_frame burst[$]);
+  longint target;
+  tb_frame copies[$];
+  longint messages = 0;
+  replay_packets(14, 1500, burst, copies, messages);
+  foreach (burst[i]) send_frame(0, burst[i]);
+  wait_frame_done(burst[1]);
+  target = replay_next_codeword(0) + 1;
+  fec_inject(0, 1, 1 + $urandom_range(3), 514);
+  while (rx_cw_checked[0] < target) @(posedge core_clk);
+  repeat (20) @(posedge core_clk);
+endtask
+
+// Once the port is back, new slow-path frames must all be taken good and the port must stay on
+// the bypass.
+task automatic replay_after(input string what);
+  logic [31:0] good_before, good_after, behind_before, behind_after;
+  rx_queue[0].delete();
+  repeat (40 * FEC_CW_CYCLES) @(posedge core_clk);
+  reg_read(port_addr(8'd0, MAC_RX_GOOD), good_before);
+  reg_read(fec_port_addr(8'd0, FEC_BEHIND), behind_before);
+  for (int i = 0; i < 6; i++) cancel_send_alone(0, slow_path_frame());
+  cancel_wait_model();
+  reg_read(port_addr(8'd0, MAC_RX_GOOD), good_after);
+  reg_read(fec_port_addr(8'd0, FEC_BEHIND), behind_after);
+  $display("FEC_REPLAY after %s: %0d of 6 new frames good, BEHIND %0d then %0d", what,
+           good_after - good_before, behind_before, behind_after);
+  if (good_after - good_before != 6)
+    tb_error($sformatf("after %s: %0d of 6 new frames on port 0 counted good", what,
+                       good_after - good_before));
+  if (behind_after != behind_before)
+    tb_error($sformatf("after %s: BEHIND of port 0 went from %0d to %0d on a clean line", what,
+                       behind_before, behind_after));
+  reg_expect(fec_port_addr(8'd0, FEC_OVERRUNS), 0, $sformatf("%s: OVERRUNS of port 0", what));
+endtask
+
+// A replay in progress on FEC feed port 0 is ended by rx_rst, by loss of alignment, by clearing
+// CTRL.FEC and by core_rst. After rx_rst and core_rst an AXI4-Lite write and read are offered in
+// the first cycle. After each, new frames must arrive good with the port on the bypass. The
+// frames of the abandoned replay are not predicted, so the feed and MAC counters are not
+// compared at the end.
+task automatic test_fec_replay_resets();
+  int ports[$] = '{0};
+  tb_frame burst[$];
+  longint fourth;
+  logic [1:0] wresp, rresp;
+  logic [31:0] data;
+  longint release_edge;
+  start_up();
+  void'(fec_read_spacing());
+  set_pair_rates(1, 1);
+  setup_reset_trading();
+  set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 0);
+  port_impaired[0] = 1;
+  finish_counters = 0;
+
+  // rx_rst
+  replay_mid(burst);
+  rx_rst_cycles[0] = 8;
+  wait (rx_rst[0] === 1'b1);
+  model.fec_replay_abandon(0);
+  fec_offer_after_rx_reset(0, 0, 32'hc0de0f21);
+  poll(port_addr(8'd0, PCS_RX_STATUS), 32'h10, 32'h10, fec_lock_cycles() / 12,
+       "port 0 link after rx_rst in a replay");
+  model.fec_replay_abandon(0);
+  replay_after("rx_rst in a replay");
+
+  // Four markers with more than 8 bits in error lose alignment, and a parity error in the
+  // codeword before the fourth starts a replay just before lock falls.
+  fourth = fec_next_marker() + 3 * longint'(fec_spacing);
+  for (int k = 0; k < 4; k++) fec_corrupt_marker(0, k, 20 + $urandom_range(20));
+  while (rx_cw_open[0] < fourth - 3) begin
+    tb_frame frame = slow_path_frame();
+    send_frame(0, frame);
+    wait_frame_done(frame);
+    repeat ($urandom_range(60, 25)) @(posedge core_clk);
+  end
+  fec_inject(0, int'(fourth - 1 - replay_next_codeword(0)), 2, 514);
+  begin
+    tb_frame copies[$];
+    longint messages = 0;
+    burst.delete();
+    replay_packets(6, 1500, burst, copies, messages);
+    foreach (burst[i]) send_frame(0, burst[i]);
+  end
+  while (rx_cw_checked[0] < fourth) @(posedge core_clk);
+  model.fec_replay_abandon(0);
+  poll(fec_port_addr(8'd0, FEC_STATUS), 32'h1, 32'h0, 4000, "alignment lost on port 0");
+  poll(port_addr(8'd0, PCS_RX_STATUS), 32'h10, 32'h10, fec_lock_cycles() / 12,
+       "port 0 link after the alignment loss in a replay");
+  model.fec_replay_abandon(0);
+  replay_after("the alignment loss in a replay");
+
+  // CTRL.FEC cleared and set again
+  replay_mid(burst);
+  set_port_mode(0, 1, 0);
+  model.fec_replay_abandon(0);
+  rx_queue[0].delete();
+  set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 0);
+  replay_after("CTRL.FEC cleared in a replay");
+
+  // core_rst; the monitors leave FEC first
+  replay_mid(burst);
+  check_tx_frames = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (fec_on[p]) fec_tx_line(p, 0, fec_spacing);
+  core_rst <= 1;
+  repeat (30) @(posedge core_clk);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rx_queue[p].delete();
+    tx_frames[p].delete();
+    if (rx_current[p] != null) rx_current[p].lost = 1;
+  end
+  peer_sessions.delete();
+  session_port_base += 100;
+  model = new();
+  restart_scoreboard();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rate_25g[p] = 0;
+    if (fec_on[p]) fec_rx_line(p, 0, fec_spacing);
+    fec_on[p] = 0;
+    fec_rebase(p);
+  end
+  u_axil.max_delay = 0;
+  fork
+    u_axil.write(HOST_SCRATCH, 32'hc0de0f22, wresp, 1);
+    u_axil.read(fec_port_addr(8'd0, FEC_CORRECT), data, rresp, 1);
+    begin
+      @(posedge core_clk);
+      core_rst <= 0;
+      @(posedge core_clk);
+      release_edge = longint'(core_edge);
+      time_reset(release_edge);
+    end
+  join
+  if (u_axil.aw_edge != release_edge || u_axil.w_edge != release_edge ||
+      u_axil.ar_edge != release_edge)
+    tb_error($sformatf("core_rst: first cycle after the reset is edge %0d, AW taken at %0d, W %0d, AR %0d",
+                       release_edge, u_axil.aw_edge, u_axil.w_edge, u_axil.ar_edge));
+  if (wresp != 0 || rresp != 0)
+    tb_error($sformatf("core_rst: bresp %0d rresp %0d after the reset", wresp, rresp));
+  if (data != 0) tb_error($sformatf("CORRECT of port 0 reads %0d in the first cycle after core_rst", data));
+  u_axil.max_delay = 3;
+  reg_expect(HOST_SCRATCH, 32'hc0de0f22, "scratch written in the first cycle after core_rst");
+  reg_expect(fec_port_addr(8'd0, FEC_REWINDS), 0, "REWINDS of port 0 after core_rst");
+  reg_expect(fec_port_addr(8'd0, FEC_BEHIND), 0, "BEHIND of port 0 after core_rst");
+  wait_links(fec_lock_cycles() / 12);
+  for (int p = 0; p < NUM_PORTS; p++) wait (tx_locked[p]);
+  wait_init();
+  check_tx_frames = 1;
+  set_pair_rates(1, 1);
+  setup_reset_trading();
+  set_modes(ports, 1, 1);
+  fec_set_bypass(ports, 0);
+  port_impaired[0] = 1;
+  replay_after("core_rst in a replay");
+  check_fec_counts(0, "after core_rst");
+endtask
+
 string fec_replay_names[] = '{
     "fec_replay_leading",
     "fec_replay_start",
@@ -481,7 +651,8 @@ string fec_replay_names[] = '{
     "fec_replay_consecutive",
     "fec_replay_marker_parity",
     "fec_replay_bypass",
-    "fec_replay_line_rate"
+    "fec_replay_line_rate",
+    "fec_replay_resets"
 };
 int fec_replay_selected = -1;
 bit fec_replay_done;
@@ -506,7 +677,8 @@ initial begin
     4: test_fec_replay_consecutive();
     5: test_fec_replay_marker_parity();
     6: test_fec_replay_bypass();
-    default: test_fec_replay_line_rate();
+    7: test_fec_replay_line_rate();
+    default: test_fec_replay_resets();
   endcase
   fec_replay_done = 1;
 end

@@ -481,9 +481,10 @@ task automatic test_fec_replay_line_rate();
 endtask
 
 // 1,500-byte filler packets back to back on feed port 0 with a parity error in the third
-// codeword. Returns 20 cycles after that codeword's last word, while the reader waits for its
-// decoder result, so the replay is in progress.
-task automatic replay_mid(output tb_frame burst[$]);
+// codeword. Returns the given number of cycles after that codeword's last word. Within about 280
+// cycles the reader is still waiting for the decoder result or reading the backlog, so the replay
+// is in progress.
+task automatic replay_mid(output tb_frame burst[$], input int delay = 20);
   longint target;
   tb_frame copies[$];
   longint messages = 0;
@@ -493,7 +494,7 @@ task automatic replay_mid(output tb_frame burst[$]);
   target = replay_next_codeword(0) + 1;
   fec_inject(0, 1, 1 + $urandom_range(3), 514);
   while (rx_cw_checked[0] < target) @(posedge core_clk);
-  repeat (20) @(posedge core_clk);
+  repeat (delay) @(posedge core_clk);
 endtask
 
 // Once the port is back, new slow-path frames must all be taken good and the port must stay on
@@ -586,8 +587,9 @@ task automatic test_fec_replay_resets();
   fec_set_bypass(ports, 0);
   replay_after("CTRL.FEC cleared in a replay");
 
-  // core_rst; the monitors leave FEC first
-  replay_mid(burst);
+  // The decoder result of the codeword in error must be counted before core_rst clears the
+  // counters, so core_rst comes 150 cycles after the codeword, in the backlog of the replay.
+  replay_mid(burst, 150);
   check_tx_frames = 0;
   for (int p = 0; p < NUM_PORTS; p++) if (fec_on[p]) fec_tx_line(p, 0, fec_spacing);
   core_rst <= 1;

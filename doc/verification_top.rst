@@ -903,6 +903,14 @@ the fast path forwards before the check are those of the frame.
        frames of the abandoned replay are not predicted, so the feed and MAC counters are not
        compared at the end.
 
+The replay tests were run on the RTL without the codeword buffer, where CORRECT, REWINDS and
+BEHIND read zero. Every replay test but ``fec_replay_resets`` failed there on the frames that the
+model reads again and on REWINDS, and nothing else showed, so they are listed in
+``dv/lists/top_fec.known`` until the replay is built. ``fec_replay_resets`` passed there, because
+without a replay its checks hold trivially. The cancel tests with CORRECT.BYPASS set,
+``fec_settle_burst``, ``fec_latency_feed`` and ``top_main_path`` passed with the new model on
+that RTL. The 20,000-frame runs of ``make test-long`` were not run.
+
 The review rows of the RS-FEC links are covered by these tests:
 
 .. list-table::

@@ -911,6 +911,29 @@ without a replay its checks hold trivially. The cancel tests with CORRECT.BYPASS
 ``fec_settle_burst``, ``fec_latency_feed`` and ``top_main_path`` passed with the new model on
 that RTL. The 20,000-frame runs of ``make test-long`` were not run.
 
+The same tests were then run on a work-in-progress RTL of the reader and its replay. REWINDS
+matched the model in every test but ``fec_replay_start`` (3 against 4), and
+``fec_replay_resets``, ``fec_cancel_single``, ``fec_symbol_errors`` and ``fec_settle_burst``
+passed. The other replay tests failed on replayed frames with broken bytes (FCS, preamble and
+runt verdicts and extra slow-path frames), on RX stamps of replayed frames 21 to 22 units later
+than the bypass stamp, and on the return to the bypass, so they stay in
+``dv/lists/top_fec.known``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Figures on the work-in-progress replay RTL
+   * - ``fec_replay_return_64``
+     - BEHIND 7,713 cycles after one rewind (target 2,000), MAC_RX GOOD 676 of 808.
+   * - ``fec_replay_return_1500``
+     - BEHIND 9,688 cycles after one rewind (target 2,000), MAC_RX GOOD 11 of 60.
+   * - ``fec_replay_line_rate_64``
+     - 5 rewinds on line A, BEHIND 15,057 cycles, MAC_RX GOOD 1,192 of 1,500.
+   * - ``fec_replay_line_rate_1500``
+     - 7 rewinds on line A, BEHIND 20,614 cycles, MAC_RX GOOD 2 of 120.
+
 The review rows of the RS-FEC links are covered by these tests:
 
 .. list-table::

@@ -913,8 +913,8 @@ that RTL. The 20,000-frame runs of ``make test-long`` were not run.
 
 The same tests were then run on a work-in-progress RTL of the reader and its replay. REWINDS
 matched the model in every test but ``fec_replay_start`` (3 against 4), and
-``fec_replay_resets``, ``fec_cancel_single``, ``fec_symbol_errors`` and ``fec_settle_burst``
-passed. The other replay tests failed on replayed frames with broken bytes (FCS, preamble and
+``fec_replay_resets``, ``fec_cancel_single``, ``fec_start_errors``, ``fec_cancel_counters``,
+``fec_symbol_errors``, ``fec_settle_burst``, ``fec_latency_feed`` and ``top_main_path`` passed. The other replay tests failed on replayed frames with broken bytes (FCS, preamble and
 runt verdicts and extra slow-path frames), on RX stamps of replayed frames 21 to 22 units later
 than the bypass stamp, and on the return to the bypass, so they stay in
 ``dv/lists/top_fec.known``.

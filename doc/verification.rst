@@ -536,6 +536,11 @@ printed with its result. Work directories are written to ``build/formal``.
        the expected number and without one only at or below it. Numbers are shown in increasing
        order, so none is shown twice or after its gap, and the expected number never moves back.
      - unbounded
+   * - ``fec_buf_prove``
+     - smtbmc bitwuzla
+     - unbounded
+     - PASS
+     - 2 s
    * - ``feed_arb_bmc``
      - ``dzh_feed_arb``, ``dzh_feed_intake`` and ``dzh_feed_walk`` as in ``dzh_feed``. Sequence
        numbers below 2^8, at most three messages per packet, no field descriptors.
@@ -643,6 +648,14 @@ printed with its result. Work directories are written to ``build/formal``.
        rise after its write, and is taken by core clock rise 2a + 4, where a is the number of
        entries ahead of it at its write.
      - unbounded, 40 global clock steps
+   * - ``fec_buf_prove``
+     - ``dzh_fec_buf`` with ``dzh_ram_sp`` and its bound checker ``dzh_fec_buf_chk``.
+     - The writer gives at most one word per cycle. A seek never goes back further than the buffer
+       holds or than has been written, and the reader never takes more words than are offered.
+     - The read point never passes the write point, no row that holds an unread word is
+       overwritten, and a tracked word is read with the value it was written with, from the gather
+       register, the read cache or the RAM.
+     - unbounded
 
 The write buffers of ``dzh_copy_pair`` have no guard, so their users must keep a load contract,
 which the ``copy_pair`` and ``risk_wb`` harnesses assume. It is a token bucket because the two
@@ -661,7 +674,8 @@ Results
 The figures below are from one ``make formal`` run with two jobs on a shared 8-core machine, which
 took about 4 min in all. The ``risk_prefetch_prove`` and ``risk_wb_prove`` rows are from a later
 run of the four risk proofs alone, also with two jobs, at a load of about 20, and the RX FIFO rows
-from a run of those two proofs alone. The k-induction proofs use an induction depth of 1 to 4
+from a run of those two proofs alone. The ``fec_buf_prove`` row is from ``python3
+formal/run_formal.py --jobs 1 --only fec_buf`` on a loaded machine. The k-induction proofs use an induction depth of 1 to 4
 cycles and 8 steps of the global clock in the RX FIFO proof.
 
 .. list-table::

@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SYN = ROOT / "syn"
@@ -260,7 +261,12 @@ def endpoints(job):
                   key=lambda label: int(label.split(":")[1]))
 
 
+def instance_path(job):
+    return job.module.split("$", 1)[1].removeprefix("dzh_t2t.")
+
+
 def run_instance(job, env, reuse):
+    start = time.monotonic()
     job.error = synthesize(job, env, "unit", job.module, reuse)
     if not job.error:
         try:
@@ -270,7 +276,7 @@ def run_instance(job, env, reuse):
     if not job.error:
         job.error = time_design(job, env, [job.out / "netlist.v"])
     status = job.error or f"{job.slack():.1f} ps"
-    print(f"{job.name}: {status}", flush=True)
+    print(f"{job.name}: {status} ({time.monotonic() - start:.0f} s)", flush=True)
     return job
 
 
@@ -359,17 +365,35 @@ def write_report(path, build, units, instances, top, linked=None):
                              f"{values['depth']} | `{values['start']}` | `{values['end']}` |")
 
     if top and not top.error and top.crossings:
+        unit_of = {instance_path(job): f"dzh_{job.unit}" for job in instances}
+        found = [label for label in top.crossings if top.paths[label] is not None]
+
+        def slack(label):
+            return float(top.paths[label]["slack"])
+
+        pairs = {}
+        for label in found:
+            units_crossed = " to ".join(unit_of[name] for name in label[6:].split(">"))
+            pairs.setdefault(units_crossed, []).append(label)
+
+        lines += ["", "## Crossings by unit", "",
+                  "| Crossing | Instance pairs | Worst slack (ps) | Levels | Start | End |",
+                  "|---|---:|---:|---:|---|---|"]
+        for units_crossed, labels in sorted(pairs.items(), key=lambda item: min(map(slack, item[1]))):
+            values = top.paths[min(labels, key=slack)]
+            lines.append(f"| {units_crossed} | {len(labels)} | {float(values['slack']):.1f} | "
+                         f"{values['depth']} | `{values['start']}` | `{values['end']}` |")
+
         lines += ["", "## Crossings", "",
                   "| Crossing | Slack (ps) | Levels | Start | End |",
                   "|---|---:|---:|---|---|"]
-        for label in top.crossings:
+        for label in found:
             values = top.paths[label]
             name = label[6:].replace(">", " to ")
-            if values is None:
-                lines.append(f"| {name} | no path | | | |")
-            else:
-                lines.append(f"| {name} | {float(values['slack']):.1f} | {values['depth']} | "
-                             f"`{values['start']}` | `{values['end']}` |")
+            lines.append(f"| {name} | {float(values['slack']):.1f} | {values['depth']} | "
+                         f"`{values['start']}` | `{values['end']}` |")
+        lines += ["", f"The other {len(top.crossings) - len(found)} ordered pairs and round trips "
+                  "of the linked instances have no path."]
 
     lines += ["", "## Failing paths", ""]
     for job in failing:
@@ -477,8 +501,7 @@ def main():
             report = build_dir / f"report_link_{label}.md"
             top.out = build_dir / f"link_{label}"
             top.out.mkdir(parents=True, exist_ok=True)
-        if args.unit or args.instance:
-            crossings = [job.module.split("$", 1)[1].removeprefix("dzh_t2t.") for job in instances]
+        crossings = [instance_path(job) for job in instances]
         if not top.error:
             try:
                 for job in instances:
@@ -486,9 +509,11 @@ def main():
                     netlists.append(job.out / "netlist_link.v")
             except (OSError, ValueError) as error:
                 top.error = f"no link netlist ({error})"
+        start = time.monotonic()
         if not top.error:
             top.error = time_design(top, env, netlists, crossings)
-        print(f"dzh_t2t: {top.error or f'{top.slack():.1f} ps'}", flush=True)
+        status = top.error or f"{top.slack():.1f} ps"
+        print(f"dzh_t2t: {status} ({time.monotonic() - start:.0f} s)", flush=True)
 
     failing = write_report(report, args.build, units, instances, top, linked)
     print(f"wrote {report.relative_to(ROOT)}")

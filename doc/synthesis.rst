@@ -278,185 +278,442 @@ into one RAM (see Host TX buffers).
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` has not been run on the whole large build, because its 34 instances are
-synthesized one by one before the top is timed, and on the shared machine ``u_risk_unit`` alone
-has taken from 43 to 87 minutes. The crossings were timed by partial links instead.
+``make synth`` has been run on the RTL of commit 9004040 for the whole large build as
+``syn/synth.py --jobs 2``, the command of ``make synth`` with two jobs, pinned to two cores. It
+elaborated the design, synthesized the 34 unit instances two at a time, timed each of them alone,
+and then timed the top level with every instance netlist linked under it, 2,455,049 cells and
+macros in 1,600,107 um\ :sup:`2`. Every instance has its own ``PORT`` or ``VENUE``, so no two
+instances share a netlist. The timing of the whole design also searches the crossings of every
+ordered pair of instances and every round trip, in the same way as a partial link (see Running),
+and ``build/syn/report.md`` gives the worst crossing of each ordered pair of units as well as of
+each pair of instances.
 
-On the large build, ``syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance
-dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` synthesized dzh_trig of venue 0, dzh_risk and
-dzh_ord from the current RTL, timed each of them alone and then linked the three under the top
-with every other instance a black box. All three netlists come from this one run. No earlier
-large-build netlist of dzh_trig or dzh_risk had been kept, so none was reused. The dzh_trig
-instance of venue 1 is the same RTL with another ``VENUE`` and was not linked.
+Every instance keeps the 300 ps margin when timed alone, the whole design meets the clock by
+559.3 ps, and no crossing has less than 949.2 ps of slack. The run exited with 0 and reported no
+failing path.
 
-The run took 45.8 minutes on two cores and 3,548 s of CPU time. Yosys took 5.1 minutes for
-dzh_trig, 30.2 minutes for dzh_ord and 43.1 minutes for dzh_risk, with dzh_ord started once
-dzh_trig was done, and the peak of 3.5 GB came while dzh_risk and dzh_ord were mapped together.
-The timing of the link itself took 1.8 minutes with a peak of 2.5 GB.
-
-.. list-table:: Linked instances timed alone, large build, slow corner, before placement
+.. list-table:: Instances timed alone in the whole run, large build, slow corner, before placement
    :header-rows: 1
-   :widths: 14 12 12 10 8 44
+   :widths: 11 11 9 8 7 36 18
 
    * - Unit
+     - Worst instance
      - Cells
-     - Area (um\ :sup:`2`)
      - Slack (ps)
      - Levels
      - Worst path
+     - Other instances (ps)
+   * - dzh_pcs_rx
+     - ``g_port[5]``
+     - 55,035
+     - 1,389.1
+     - 34
+     - ``rx_rate_25g`` to ``u_fifo.u_sync_write.d``
+     - 1,481.7 to 1,540.0
+   * - dzh_mac_rx
+     - ``g_port[2]``
+     - 11,210
+     - 1,557.8
+     - 21
+     - ``line.beat`` input to ``crc_partial``
+     - 1,579.6 to 1,627.2
+   * - dzh_parse
+     - ``g_port[0]``
+     - 24,690
+     - 666.1
+     - 37
+     - ``frame.beat`` input to ``fields``
+     - 723.0 to 898.8
+   * - dzh_feed
+     - ``g_venue[1]``
+     - 211,627
+     - 573.4
+     - 37
+     - ``line_b.payload`` input to ``u_line_b.u_settle.record_cancel``
+     - 659.7
+   * - dzh_book
+     - ``g_venue[0]``
+     - 78,716
+     - 1,335.3
+     - 25
+     - ``msg.msg`` input to ``g_bank[2].u_bank.entry_data``
+     - 1,391.6
    * - dzh_trig
-     - 65,143
-     - 32,820
-     - 1,495.3
-     - 22
-     - ``book.state`` input to ``u_eval.record``
+     - ``g_venue[1]``
+     - 64,504
+     - 1,153.2
+     - 39
+     - ``u_eval.select_value`` to ``dec.copy``
+     - 1,211.0
    * - dzh_risk
-     - 334,940
-     - 475,837
-     - 69.3
-     - 45
+     - ``u_risk_unit``
+     - 335,556
+     - 426.7
+     - 43
      - ``dec.copy`` input to ``u_check.item_s1``
+     -
    * - dzh_ord
-     - 391,508
-     - 57,859
-     - 592.5
-     - 30
-     - ``risk.order`` input to ``risk.tx_start`` output
-
-dzh_trig gave the figures of its row in the unit table. dzh_ord has 3,408 cells more than the
-earlier ``make synth-ord`` run (388,100 cells, 584.0 ps) and 8.5 ps more slack. Its session logic
-has changed since that run, so that an
-exchange ACK whose verdict comes with or one cycle ahead of its TCP fields is applied.
-dzh_risk has the RTL of the earlier ``make synth-risk`` run (336,231 cells, 154.3 ps), yet it came
-out with 1,291 cells fewer and 69.3 ps in place of 154.3 ps, which is 230.7 ps short of the 300 ps margin. ``syn/synth.py --instance
-dzh_t2t_u_risk_unit`` was then run twice more, side by side. On the current RTL it gave a netlist
-identical to that of the link. On the RTL from before the host TX buffers moved into one RAM, with
-the same dzh_risk sources, it gave 336,231 cells and 154.3 ps again. The mapping of dzh_risk
-therefore depends on the rest of the design read in the same elaboration, and its worst slack
-moved by 85 ps with no change to its own RTL. On the limiting path of both netlists, about
-1,980 ps of the arrival time is spent in a chain of 34 ``BUFx2`` cells of fan-out 10, which the
-ABC buffering step built for a single ``dec.copy`` bit, and the two differ only in the logic
-after the chain.
-
-.. list-table:: Crossings of the large build, slow corner, before placement
-   :header-rows: 1
-   :widths: 26 10 8 56
-
-   * - Path
-     - Slack (ps)
-     - Levels
-     - Worst path
-   * - dzh_trig to dzh_risk
-     - 592.2
-     - 45
-     - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
-   * - dzh_risk to dzh_ord
-     - 1,444.0
+     - ``u_ord``
+     - 478,244
+     - 466.8
      - 33
-     - ``risk.hostres_rsp`` flop in dzh_risk to ``u_host_store.stage_beats`` in dzh_ord
-   * - dzh_ord to dzh_risk
-     - 1,420.5
-     - 36
-     - a flop in dzh_ord to ``u_check.u_session.start_q1`` (``risk.tx_start``) in dzh_risk
-   * - dzh_risk through dzh_ord back to dzh_risk
-     - 1,697.7
-     - 31
-     - ``risk.order`` flop in dzh_risk through dzh_ord to ``u_check.u_session.start_q1``
-   * - dzh_risk to dzh_trig, dzh_trig to dzh_ord, dzh_ord to dzh_trig
-     - no path
+     - ``risk.order`` input to ``risk.tx_start`` output
      -
+   * - dzh_pcs_tx
+     - ``g_port[4]``
+     - 39,701
+     - 1,419.9
+     - 21
+     - ``tx.abort_req`` input to ``g_fec.u_fec.hold``
+     - 1,422.0 to 1,464.6
+   * - dzh_host
+     - ``u_host``
+     - 152,828
+     - 1,957.0
+     - 22
+     - ``u_slow.g_port[1].u_port.in_settle`` to ``frames``
      -
-   * - Worst path of the link (791,597 cells)
-     - 507.0
-     - 55
-     - ``g_venue[0].u_instr.g_limit_late[0].index_q`` to ``commit``, both in dzh_risk
+   * - dzh_ts
+     - ``u_ts_unit``
+     - 7,459
+     - 1,957.4
+     - 10
+     - ``csr.req`` input to ``load_lo``
+     -
 
-The path that limits dzh_risk when it is timed alone is the dzh_trig to dzh_risk crossing.
-Launched by the ``dec.copy`` flop in dzh_trig, whose clock to output delay is 100.6 ps, in place
-of the 620.6 ps input delay, it meets the clock by 592.2 ps. Between its own flops dzh_risk meets
-the clock by 507.0 ps. The round trip from dzh_risk through dzh_ord takes in every path from
-``risk.order`` through dzh_ord to ``risk.tx_start``, so that loop meets the clock by 1,697.7 ps
-on the large build. Its worst path starts at the flop of ``risk.order[1064]``, which also drives
-``hostq.reject[659]``, the name under which the timing report lists it.
+Several figures differ from the unit table under Results, whose rows are of ``g_port[0]`` and
+``g_venue[0]``. The dzh_feed and dzh_pcs_rx rows there predate the settle slots of dzh_feed and the
+codeword marks of dzh_pcs_rx, and the dzh_parse row is of release 1.0. In this run the dzh_feed of
+venue 0 has 211,018 cells and 659.7 ps in place of 159,180 cells and 504.6 ps, the dzh_pcs_rx of
+port 0 55,697 cells and 1,540.0 ps in place of 53,677 cells and 1,459.4 ps, and the dzh_parse of
+port 0 24,690 cells and 666.1 ps in place of 24,739 cells and 777.3 ps. dzh_risk has 335,556 cells
+and 426.7 ps in place of 334,495 cells and 359.4 ps, and dzh_ord 478,244 cells and 466.8 ps in
+place of 478,001 cells and 404.1 ps, although neither unit's own sources have changed since. The
+dzh_risk row predates the codeword marks and settle events of the shared packages and interfaces,
+and since the dzh_ord row only dzh_pcs_tx has changed, so the mapping of both again depends on the
+rest of the elaborated design (see Earlier links). The dzh_mac_rx of port 0 gives its row exactly
+(11,815 cells, 1,579.6 ps). The parsers of ports 4 and 5 have 16,350 and 17,118 cells, against
+24,606 to 24,982 for ports 0 to 3.
 
-The earlier link of the same three instances used the dzh_ord netlist from before the host TX
-buffers moved into one RAM (444,613 cells, 577.0 ps) and the dzh_risk netlist of the unit table
-(154.3 ps). It gave 677.1 ps from dzh_trig to dzh_risk, 1,675.9 ps for the loop and 593.2 ps
-for the worst path of the link, in 845,993 cells.
+In the whole design the worst path is inside dzh_risk, from ``u_check.host_s1[277]`` to
+``u_check.pending_now[159]`` over 52 levels, with 559.3 ps of slack. The ten worst endpoints are
+all ``u_check.pending_now`` and ``commit`` bits of dzh_risk (559.3 to 614.3 ps), launched from
+``u_check.host_s1`` or from ``g_venue[1].u_instr.g_limit_late[1].index_q``. The worst path of
+each receive clock is the one that its dzh_pcs_rx instance gives alone, 1,389.1 ps on
+``rx_clk[5]`` and 1,481.7 ps or more on the others. No path has negative slack.
 
-The first partial link, of the small build's ``g_venue_0_u_trig``, ``u_risk_unit``, ``u_ord``,
-``u_host`` and ``u_ts_unit``, stalled in its first search because of the tie nets described under
-Flow. The cause was shown on the small build's fast-mapped netlists of ``u_risk_unit`` and
-``u_ord``, linked under the top with every other instance a black box. Each of the two linked
-alone gave its first report in about 75 s, but both together had not given one after 12.9
-minutes (359 s of CPU time, 2.5 GB) and were stopped. With the copies without tie cells, the same
-link gave its first report after 1.7 minutes (46 s of CPU time, 1.2 GB).
+dzh_risk keeps the 300 ps margin in this run. Timed alone it meets the clock by 426.7 ps, 126.7 ps
+above the margin, on the path from the ``dec.copy`` input. In the whole design that path starts at
+the ``dec.copy`` flop of dzh_trig in place of the 620.6 ps input delay and has 949.2 ps of slack,
+and between its own flops dzh_risk meets the clock by 559.3 ps, 259.3 ps above the margin.
 
-The stalled link was then run again with the copies, from the same five speed-script netlists,
-by ``syn/synth.py --build small --reuse --link`` with the five ``--instance`` names. These
-netlists are of the RTL before the wrong-port refusal and the host frame hold, and the
-``u_host`` netlist is the later one with the reset of ``s_axil_bresp``. The run took 3.5
-minutes, including the timing of each instance alone, with a peak of 1.6 GB. The linked part holds
-520,322 cells and meets the clock by 1,046.4 ps, on a path inside dzh_risk.
+Each crossing below is the worst over the pairs of instances of the two units that have a path. A
+crossing is named by the input pins of the receiving instance whose nets the sending instance
+drives, so ``dzh_ord to dzh_host`` also takes in the paths that start in dzh_host and pass through
+dzh_ord.
 
-.. list-table:: Crossings of the small build, earlier RTL, slow corner, before placement
+.. list-table:: Crossings of the whole large build, slow corner, before placement
    :header-rows: 1
-   :widths: 26 10 8 56
+   :widths: 22 8 9 7 54
 
    * - Crossing
+     - Instance pairs
      - Slack (ps)
      - Levels
      - Worst path
    * - dzh_trig to dzh_risk
-     - 1,073.2
-     - 39
-     - ``dec.copy`` flop in dzh_trig to ``u_check.item_s1`` in dzh_risk
-   * - dzh_risk to dzh_ord
-     - 1,819.5
-     - 24
-     - ``risk.order`` flop in dzh_risk to ``tx_frames`` in dzh_ord
+     - 2
+     - 949.2
+     - 43
+     - ``g_venue[1].u_trig/dec.copy[434]`` to ``u_risk_unit/u_check.item_s1[1][775]``
+   * - dzh_book to dzh_trig
+     - 2
+     - 962.1
+     - 49
+     - ``g_venue[1].u_book_unit/g_bank[2].u_bank.pending[0]`` to ``g_venue[1].u_trig/u_eval.record[308]``
+   * - dzh_parse to dzh_ord
+     - 6
+     - 1,061.5
+     - 44
+     - ``g_port[1].u_parser/parse.frame_end[33]`` to ``u_ord/u_verdict.due[91]``
+   * - dzh_parse to dzh_feed
+     - 4
+     - 1,094.9
+     - 37
+     - ``g_port[3].u_parser/parse.payload[161]`` to ``g_venue[1].u_feed/u_line_b.u_settle.record_cancel[125]``
    * - dzh_ord to dzh_risk
-     - 1,837.7
-     - 26
-     - a flop in dzh_ord to ``u_check.u_session.start_q1`` (``risk.tx_start``) in dzh_risk
-   * - dzh_risk through dzh_ord back to dzh_risk
-     - 2,125.3
-     - 21
-     - ``risk.order`` flop in dzh_risk through dzh_ord to ``u_check.u_session.start_q1``
+     - 1
+     - 1,144.5
+     - 41
+     - a flop in ``u_ord`` to ``u_risk_unit/u_check.u_session.start_q1[29]``
+   * - dzh_risk to dzh_ord
+     - 1
+     - 1,163.1
+     - 44
+     - ``u_risk_unit/risk.hostres_rsp[10]`` to ``u_ord/u_host_store.stage_beats[8]``
+   * - dzh_mac_rx to dzh_parse
+     - 6
+     - 1,179.9
+     - 37
+     - ``g_port[0].u_mac_rx/frame.beat[158]`` to ``g_port[0].u_parser/fields[9]``
+   * - dzh_mac_rx to dzh_ord
+     - 4
+     - 1,181.5
+     - 41
+     - ``g_port[1].u_mac_rx/frame.beat[147]`` to ``u_ord/u_verdict.due[91]``
+   * - dzh_risk to dzh_ord to dzh_risk
+     - 1
+     - 1,585.1
+     - 33
+     - ``u_risk_unit/hostq.reject[1008]`` to ``u_risk_unit/u_check.u_session.start_q1[27]``
    * - dzh_host to dzh_ord
-     - 1,794.3
-     - 28
-     - ``u_txi.read_ptr`` in dzh_host to ``txi_discards`` in dzh_ord
-   * - dzh_ord to dzh_host, and dzh_host through dzh_ord back to dzh_host
-     - 2,465.7
+     - 1
+     - 1,636.1
+     - 32
+     - ``u_host/u_txi.read_ptr`` to ``u_ord/txi_discards[31]``
+   * - dzh_feed to dzh_book
+     - 2
+     - 1,845.7
+     - 25
+     - ``g_venue[0].u_feed/msg.msg[685]`` to ``g_venue[0].u_book_unit/g_bank[2].u_bank.entry_data[722]``
+   * - dzh_book to dzh_feed
+     - 2
+     - 1,920.2
+     - 22
+     - ``g_venue[1].u_book_unit/msg.stall`` to ``g_venue[1].u_feed/u_walk.owed_first[1][856]``
+   * - dzh_ord to dzh_pcs_tx
+     - 6
+     - 1,948.8
+     - 22
+     - ``u_ord/tx.abort_req[1]`` to ``g_port[4].u_pcs_tx/g_fec.u_fec.hold[244]``
+   * - dzh_pcs_rx to dzh_pcs_tx
+     - 6
+     - 1,970.8
+     - 20
+     - ``g_port[4].u_pcs_rx/line.link[3]`` to ``g_port[4].u_pcs_tx/g_fec.u_fec.hold[168]``
+   * - dzh_pcs_tx to dzh_ord
+     - 6
+     - 2,001.9
+     - 21
+     - ``g_port[2].u_pcs_tx/gbx_end_aborted`` to ``u_ord/aborts[95]``
+   * - dzh_pcs_rx to dzh_mac_rx
+     - 6
+     - 2,081.5
+     - 17
+     - ``g_port[0].u_pcs_rx/u_read.beat_valid`` to ``g_port[0].u_mac_rx/close_tags[1]``
+   * - dzh_host to dzh_feed
+     - 2
+     - 2,146.4
+     - 16
+     - ``u_host/u_axil.request[49]`` to ``g_venue[1].u_feed/events[506]``
+   * - dzh_host to dzh_pcs_rx
+     - 6
+     - 2,206.3
+     - 12
+     - ``u_host/u_axil.request[49]`` to ``g_port[3].u_pcs_rx/ser_window[0]``
+   * - dzh_host to dzh_ts
+     - 1
+     - 2,227.1
+     - 12
+     - ``u_host/u_axil.request[49]`` to ``u_ts_unit/load_hi[1]``
+   * - dzh_host to dzh_pcs_tx
+     - 6
+     - 2,400.5
+     - 9
+     - ``u_host/u_axil.request[49]`` to ``g_port[0].u_pcs_tx/g_fec.spacing_written[6]``
+   * - dzh_host to dzh_ord to dzh_host
+     - 1
+     - 2,405.1
+     - 16
+     - ``u_host/u_txi.read_ptr`` to ``u_host/u_txi.count[0]``
+   * - dzh_ord to dzh_host
+     - 1
+     - 2,405.1
+     - 16
+     - ``u_host/u_txi.read_ptr`` to ``u_host/u_txi.count[0]``
+   * - dzh_host to dzh_mac_rx
+     - 6
+     - 2,430.3
+     - 9
+     - ``u_host/u_axil.request[49]`` to ``g_port[1].u_mac_rx/max_len[11]``
+   * - dzh_feed to dzh_trig
+     - 2
+     - 2,437.8
      - 14
-     - ``u_txi.read_ptr`` in dzh_host through dzh_ord to ``u_txi.count``
-   * - Every other pair
-     - 2,470.7 or more
-     - 12 or fewer
-     - CSR and table buses, timestamps
+     - ``g_venue[1].u_feed/msg.msg[678]`` to ``g_venue[1].u_trig/snap[209]``
+   * - dzh_host to dzh_parse
+     - 6
+     - 2,455.2
+     - 12
+     - ``u_host/u_tbl.request`` to ``g_port[2].u_parser/u_filter.g_entries.entries[15][48]``
+   * - dzh_host to dzh_risk
+     - 1
+     - 2,462.8
+     - 9
+     - ``u_host/u_axil.request[49]`` to ``u_risk_unit/kill``
+   * - dzh_parse to dzh_host
+     - 6
+     - 2,520.7
+     - 11
+     - ``g_port[2].u_parser/tbl.rsp[3083]`` to ``u_host/tbl.req[54]``
+   * - dzh_feed to dzh_host
+     - 2
+     - 2,527.9
+     - 11
+     - ``g_venue[1].u_feed/tbl.rsp[1798]`` to ``u_host/tbl.req[54]``
+   * - dzh_book to dzh_host
+     - 2
+     - 2,530.3
+     - 11
+     - ``g_venue[0].u_book_unit/tbl.rsp[1541]`` to ``u_host/tbl.req[54]``
+   * - dzh_trig to dzh_host
+     - 2
+     - 2,534.1
+     - 11
+     - ``g_venue[0].u_trig/tbl.rsp[1027]`` to ``u_host/tbl.req[54]``
+   * - dzh_risk to dzh_host
+     - 1
+     - 2,558.3
+     - 11
+     - ``u_risk_unit/tbl.rsp[513]`` to ``u_host/tbl.req[54]``
+   * - dzh_host to dzh_book
+     - 2
+     - 2,568.3
+     - 9
+     - ``u_host/u_tbl.request`` to ``g_venue[1].u_book_unit/host_entry[10]``
+   * - dzh_host to dzh_trig
+     - 2
+     - 2,612.6
+     - 9
+     - ``u_host/u_tbl.request`` to ``g_venue[1].u_trig/host_wdata[68]``
+   * - dzh_pcs_tx to dzh_ts
+     - 6
+     - 2,714.1
+     - 7
+     - ``g_port[5].u_pcs_tx/gbx_start_commit`` to ``u_ts_unit/ts.tx_ts[383]``
+   * - dzh_pcs_tx to dzh_host
+     - 6
+     - 2,720.7
+     - 5
+     - ``g_port[1].u_pcs_tx/csr.rdata[417]`` to ``u_host/s_axil_rdata[1]``
+   * - dzh_ts to dzh_feed
+     - 2
+     - 2,776.4
+     - 7
+     - ``u_ts_unit/ts.rx_ts[128]`` to ``g_venue[1].u_feed/entry[6]``
+   * - dzh_mac_rx to dzh_host
+     - 6
+     - 2,777.3
+     - 4
+     - ``g_port[0].u_mac_rx/csr.rdata[833]`` to ``u_host/s_axil_rdata[1]``
+   * - dzh_ts to dzh_host
+     - 1
+     - 2,785.4
+     - 5
+     - ``u_ts_unit/ts.rx_mark[0]`` to ``u_host/u_slow.g_port[0].u_port.stamps[1][54]``
+   * - dzh_pcs_rx to dzh_host
+     - 6
+     - 2,796.1
+     - 4
+     - ``g_port[2].u_pcs_rx/csr.rdata[961]`` to ``u_host/s_axil_rdata[1]``
+   * - dzh_ts to dzh_ord
+     - 1
+     - 2,946.2
+     - 1
+     - ``u_ts_unit/ts.tx_ts[260]`` to ``u_ord/g_port[4].u_port.hold[2][4]``
 
-The round trip from dzh_risk through dzh_ord takes in every path from ``risk.order`` through
-dzh_ord to ``risk.tx_start``, so that loop meets the clock by 2,125.3 ps on the small build. Its
-worst path starts at an order flop that also drives ``hostq.reject``, under which name the
-timing report lists it. The dzh_trig to dzh_risk crossing is the path that limits dzh_risk when it is
-timed alone (550.1 ps). With the real launch flop in dzh_trig in place of the 620.6 ps input
-delay, the same path has 523.1 ps more slack. Paths from the black boxes (feed, book, ports) into
-the linked instances are not timed.
+Two round trips have a path. The loop of dzh_risk through dzh_ord takes in every path from
+``risk.order`` through dzh_ord to ``risk.tx_start`` and meets the clock by 1,585.1 ps. Its worst
+path starts at the flop of ``risk.order[687]``, which also drives ``hostq.reject[1008]``, the name
+under which the report lists it. The loop of dzh_host through dzh_ord, from ``u_txi.read_ptr`` to
+``u_txi.count``, meets it by 2,405.1 ps.
+
+The search finds no crossing from dzh_pcs_rx to dzh_ts, because the top level forms each
+``rx_sof`` tap of dzh_ts from two bits of the line beat with an ``AND2x4`` cell, the only six
+cells of the top-level netlist, so no net driven by dzh_pcs_rx reaches dzh_ts directly. These
+paths are covered by the timing of the whole design. A search through the output of each of
+the six cells, run with OpenSTA on the same netlists and constraints outside ``make synth``,
+gave 2,878.9 to 2,890.7 ps over 3 levels, the worst from a flop of ``g_port[3].u_pcs_rx``.
+
+The run was started once, stopped after 17 minutes to add the crossing search to the timing of
+the whole design, and started again with the same command. The second start reused the top-level,
+dzh_host and dzh_ts netlists of the first, whose sources had not changed, and synthesized the other
+31 instances. The second start took 1 hour 54 minutes (10,120 s of CPU time), and the whole run
+2 hours 11 minutes from the first start. The stop discarded 14 minutes of the dzh_ord run and
+6 minutes of the dzh_risk run. For about the first hour a mutation run pinned to the same
+two cores took about half of each. While dzh_risk and dzh_ord were mapped together, the run held
+4,560 MB over all its processes, sampled every 15 s. The peak of the run, 6,989 MB, was the
+OpenSTA process that timed the whole design.
+
+.. list-table:: Run time of the whole run, two shared cores
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Step
+     - Wall time of each instance
+     - Peak memory of Yosys (MB)
+   * - Elaboration of the top level
+     - 46 s
+     - 828
+   * - dzh_risk
+     - 2,974 s
+     - 1,365
+   * - dzh_ord
+     - 2,787 s
+     - 2,405
+   * - dzh_feed, two instances
+     - 994 and 1,259 s
+     - 1,064
+   * - dzh_host
+     - 541 s, then 54 s of timing in the second start
+     - 930
+   * - dzh_book, two instances
+     - 306 and 549 s
+     - 853
+   * - dzh_pcs_rx, six instances
+     - 186 to 208 s
+     - 946
+   * - dzh_pcs_tx, six instances
+     - 173 to 189 s
+     - 871
+   * - dzh_trig, two instances
+     - 166 and 178 s
+     - 887
+   * - dzh_parse, six instances
+     - 122 to 147 s
+     - 836
+   * - dzh_ts
+     - 102 s, then 4 s of timing in the second start
+     - 828
+   * - dzh_mac_rx, six instances
+     - 68 to 77 s
+     - 828
+   * - Timing of the whole design with the crossings
+     - 377 s
+     - 6,989 in OpenSTA
+
+The time of an instance covers its synthesis and its timing alone. The Yosys peaks leave out the
+ABC process, which held up to 640 MB.
+
+Earlier links
+^^^^^^^^^^^^^
+
+Before the whole run the crossings were timed by partial links. On the RTL before the decision
+fields of dzh_trig were copied, ``syn/synth.py --link --jobs 2 --instance
+dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord`` linked
+dzh_trig of venue 0, dzh_risk and dzh_ord (791,597 cells) in 45.8 minutes with a peak of 3.5 GB.
+It gave 592.2 ps from dzh_trig to dzh_risk, 1,697.7 ps for the loop of dzh_risk through dzh_ord
+and 507.0 ps for its worst path, inside dzh_risk. Its dzh_ord netlist included the ACK fix of
+dzh_ord_sess, which applies an exchange ACK whose verdict comes with or one cycle ahead of its TCP
+fields. dzh_risk came out
+of that link with 69.3 ps alone, 85 ps less than the ``make synth-risk`` run before it on the same
+dzh_risk sources, so the mapping of dzh_risk depends on the rest of the design read in the same
+elaboration. A link of the small build's dzh_trig, dzh_risk, dzh_ord, dzh_host and dzh_ts, on the
+RTL before the wrong-port refusal, gave 1,073.2 ps or more on every crossing.
 
 A flat run of the whole large build, with every unit synthesized in one Yosys process, was not
-tried. The rows of the unit table add up to 1,916,973 cells in 34 instances. ``make synth-risk``
-held about 1.3 GB in Yosys and up to 0.5 GB in ABC for 336,231 cells, so at the same cost per cell
-a flat run would need about 10 GB, which fits in 24 GB. Its run time rules it out. ABC alone took
-67.5 minutes for the 268,953 gates of dzh_risk, so the flat run's ABC would take at least 6.6
-hours, and more because the speed script grows faster than the gate count. Timing the whole
-design from the instance netlists needs far less. The small link above peaked at 1.6 GB for
-520,322 cells, which gives about 6 GB for the whole large build.
-
-The following were not run:
-
-* ``make synth`` on the whole large build, and any link that includes the feed, book, port or
-  host instances of the large build.
+tried. ABC alone took 67.5 minutes for the 268,953 gates of dzh_risk, and the speed script grows
+faster than the gate count, so the ABC step of a flat run would take at least 6.6 hours.
 
 Host TX buffers
 ~~~~~~~~~~~~~~~

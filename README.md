@@ -34,7 +34,7 @@ known issues with its figure and reason.
 | CI on a clean clone with an empty HOME | passed in 13.8 minutes on eight cores of an otherwise idle machine: lint and elab of both builds, 276 tests passed and none failed with 11 known, 98.4 % of lines and 96.9 % of branches, 66 of 68 bins, 19 proofs, 28 of 30 mutants killed with 1 shown equivalent and 1 waived | `bash .ci/run` |
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
-| Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design has not been synthesized at once (see Whole design not timed) | `make synth-<unit>` |
+| Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design was first synthesized at once after the release (see Measured results) | `make synth-<unit>` |
 | Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and five blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
@@ -217,8 +217,8 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Code and cover point coverage over `make test` | 98.4 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 19 pass, none known: 15 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 74 s in all with 2 jobs in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
-| Synthesis, slow corner, before placement | every unit timed alone keeps the 300 ps margin except dzh_risk, the lowest being dzh_feed at 504.6 ps and dzh_ord at 592.5 ps (Synthesis and timing, Results); dzh_risk misses it by 230.7 ps (see known issues) | `make synth-<unit>`, and for dzh_ord and dzh_risk the link command below |
-| Crossings of dzh_trig, dzh_risk and dzh_ord, large build, linked netlists | trig to risk 592.2 ps, risk through ord back to risk 1,697.7 ps, worst path of the link 507.0 ps (inside dzh_risk) | `syn/synth.py --link --jobs 2 --instance dzh_t2t_g_venue_0_u_trig --instance dzh_t2t_u_risk_unit --instance dzh_t2t_u_ord` |
+| Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |
+| Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,061.5 ps, dzh_parse to dzh_feed 1,094.9 ps, and dzh_risk through dzh_ord back to dzh_risk 1,585.1 ps | the same `make synth` run |
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
 | Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
@@ -263,9 +263,9 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 
 | Issue | Reason |
 |---|---|
-| dzh_risk timing margin | `make synth-risk` now meets the clock by 359.4 ps, 59.4 ps above the 300 ps margin, with the decision fields in 12 copies (Synthesis and timing, Results). ABC still buffers one tag copy bit with 12 BUFx2 cells, and this figure has moved by more than 100 ps with unrelated changes before, so the margin is thin. The link of dzh_trig, dzh_risk and dzh_ord has not been run on this RTL. |
+| dzh_risk timing margin | `make synth-risk` now meets the clock by 359.4 ps, 59.4 ps above the 300 ps margin, with the decision fields in 12 copies (Synthesis and timing, Results). ABC still buffers one tag copy bit with 12 BUFx2 cells, and this figure has moved by more than 100 ps with unrelated changes before, so the margin is thin. In the whole run of `make synth` on the current RTL it meets the clock by 426.7 ps when timed alone and by 559.3 ps between its own flops, with 949.2 ps on the path from the decision copies of dzh_trig. |
 | dzh_ord size | 478,001 cells and 404.1 ps when timed alone (`make synth-ord`) with the settle events of the RS-FEC ports, a fifth more than the 397,441 cells before them, mostly for the range check of a settle on each of the 256 verdict table entries. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
-| Whole design not timed | `make synth` has not been run on the whole large build. The crossings of dzh_trig, dzh_risk and dzh_ord were timed by a link of their large-build netlists of this release's RTL (791,597 cells, worst path 507.0 ps inside dzh_risk, every crossing 592.2 ps or more, 45.8 minutes and 3.5 GB with the synthesis of the three), and those of trig, risk, ord, host and ts by a link of the small build of the RTL before the wrong-port refusal (every crossing 1,073.2 ps or more). Links read unit netlists without their tie cells, which had merged the shared buses and stalled the earlier link. The crossings of the feed, book, port and host instances of the large build are not timed, and a flat run, estimated at about 10 GB and at least 6.6 hours of ABC, was not tried. |
+| Whole-design synthesis | `make synth` times the whole large build, but takes about two hours on two cores, so it is run by hand and not in CI. Its crossing search follows the nets that one instance drives into another, so it finds no crossing from dzh_pcs_rx to dzh_ts, whose `rx_sof` taps are formed by six AND cells at the top level. Those paths are covered by the timing of the whole design, whose worst path has 559.3 ps, and a separate OpenSTA search through the six cells gave 2,878.9 ps or more. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
 | Test aims at seeds of the sweep | A sweep of 66 random tests over seeds 2 to 59 (2,138 runs, outside `make test`) had found seeds at which a test missed its own aim while every checked value matched the model. The stimulus of `book_host_traffic`, `book_host_traffic_small`, `large_random` and `host_tbl_timeout` was changed, not their checks, and their `_seed<N>` runs now pass and left the known lists (those of `large_random` are in `make test-long`, the others in `make test`). Beyond `make test` the new stimulus was run at seeds 1 to 12 for the book and host tests and at seeds 1, 2 and 7 for `large_random` only. `large_random_seed18` took 916 s on the loaded machine, just over the 900 s limit of `make test`, and passed with a longer limit. |
@@ -284,4 +284,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), those with a 25G FEC order port gave the figures in Measured results. The FEC feed runs and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. The FEC block of dzh_pcs_tx, `g_port[0].u_pcs_tx.g_fec.u_fec` (`syn/synth.py --block 'dzh_pcs_tx_fec$dzh_t2t.g_port[0].u_pcs_tx.g_fec.u_fec'`, 1,215.7 ps before placement), was taken into `make pnr PNR_UNIT=g_port_0_u_pcs_tx_g_fec_u_fec` on two cores and was still in detailed route after 90 minutes, so it has no layout figure yet. |
 | CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with the other six cores loaded, spent 123.3 minutes in `make test` alone and was stopped. The longest tests then moved to `make test-long`. A second run, `taskset -c 3,4 bash .ci/run` on a clean clone of d0dcdf3 with an empty HOME and the other six cores loaded by a layout and test runs, was still building the testbenches of `make test` with coverage after 62 minutes and was stopped there. The aim is therefore unmet and has no whole-run figure. |
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
-| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those that meet sign-off or stop in clock tree synthesis (see Layout of the large units), and `make synth` on the whole large build (see Whole design not timed). |
+| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those that meet sign-off or stop in clock tree synthesis (see Layout of the large units). |

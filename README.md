@@ -266,7 +266,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | `make synth-risk` now meets the clock by 359.4 ps, 59.4 ps above the 300 ps margin, with the decision fields in 12 copies (Synthesis and timing, Results). ABC still buffers one tag copy bit with 12 BUFx2 cells, and this figure has moved by more than 100 ps with unrelated changes before, so the margin is thin. In the whole run of `make synth` on the current RTL it meets the clock by 426.7 ps when timed alone and by 559.3 ps between its own flops, with 949.2 ps on the path from the decision copies of dzh_trig. |
-| dzh_ord size | 478,001 cells and 404.1 ps when timed alone (`make synth-ord`) with the settle events of the RS-FEC ports, a fifth more than the 397,441 cells before them, mostly for the range check of a settle on each of the 256 verdict table entries. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord. |
+| dzh_ord size | 478,001 cells and 404.1 ps when timed alone (`make synth-ord`) with the settle events of the RS-FEC ports, a fifth more than the 397,441 cells before them, mostly for the range check of a settle on each of the 256 verdict table entries. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord, and by 1,585.1 ps in the whole run of `make synth`, where dzh_ord timed alone gave 466.8 ps. |
 | Whole-design synthesis | `make synth` times the whole large build, but takes about two hours on two cores, so it is run by hand and not in CI. Its crossing search follows the nets that one instance drives into another, so it finds no crossing from dzh_pcs_rx to dzh_ts, whose `rx_sof` taps are formed by six AND cells at the top level. Those paths are covered by the timing of the whole design, whose worst path has 559.3 ps, and a separate OpenSTA search through the six cells gave 2,878.9 ps or more. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |

@@ -50,6 +50,7 @@ module dzh_pcs_rx_regs
   logic       [      31:0] uncorrectable_count;
   logic       [      31:0] align_lost_count;
   logic       [      31:0] marker_error_count;
+  logic                    correct_bypass;
   logic       [CSR_DW-1:0] fec_status_value;
   logic       [CSR_AW-1:0] read_addr;
   logic       [CSR_DW-1:0] read_value;
@@ -97,6 +98,7 @@ module dzh_pcs_rx_regs
       spacing    <= FEC_SPACING_RESET[FEC_SPACING_CODEWORDS_LSB+:FEC_SPACING_CODEWORDS_W];
       ser_window <= FEC_SER_RESET[FEC_SER_WINDOW_LSB+:FEC_SER_WINDOW_W];
       ser_limit  <= FEC_SER_RESET[FEC_SER_LIMIT_LSB+:FEC_SER_LIMIT_W];
+      correct_bypass <= FEC_CORRECT_RESET[FEC_CORRECT_BYPASS_LSB];
     end else if (own_fec && csr.req.write) begin
       case (csr.req.addr[5:0])
         FEC_SPACING[5:0]:
@@ -105,6 +107,8 @@ module dzh_pcs_rx_regs
           ser_window <= csr.req.wdata[FEC_SER_WINDOW_LSB+:FEC_SER_WINDOW_W];
           ser_limit  <= csr.req.wdata[FEC_SER_LIMIT_LSB+:FEC_SER_LIMIT_W];
         end
+        // the reader has no rewind yet, so the bit is only held
+        FEC_CORRECT[5:0]: correct_bypass <= csr.req.wdata[FEC_CORRECT_BYPASS_LSB];
         default: ;
       endcase
     end
@@ -221,6 +225,7 @@ module dzh_pcs_rx_regs
           read_value[FEC_SER_WINDOW_LSB+:FEC_SER_WINDOW_W] = ser_window;
           read_value[FEC_SER_LIMIT_LSB+:FEC_SER_LIMIT_W]   = ser_limit;
         end
+        FEC_CORRECT[5:0]: read_value[FEC_CORRECT_BYPASS_LSB] = correct_bypass;
         FEC_CODEWORDS[5:0]: read_value = codeword_count;
         FEC_CORRECTED[5:0]: read_value = corrected_count;
         FEC_CORRECTED_SYMBOLS[5:0]: read_value = symbol_count;

@@ -279,7 +279,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Thirteen blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
-| RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the reader's rewind and corrected replay are not in the RTL, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The interface specification (RS-FEC links, Codeword buffer and replay) gives the design, with CORRECT.BYPASS, REWINDS, BEHIND, OVERRUNS and FIFO entries of 16 bytes, none of which the RTL has yet, so those registers read as zero. Of it only the codeword buffer, `dzh_fec_buf` (1,024 words in rows of four in `dzh_ram_sp`), is written, with its bound checker and the proof `fec_buf_prove` of its read point and data in `make formal`. Nothing instantiates it yet, so it is in neither build's file list. A reader was written and integrated, but it lost four blocks after the start of some frames behind a corrected codeword, left bytes outside a frame after an uncorrectable codeword and returned to the fast path 7,713 and 9,688 cycles after one rewind among 64-byte and 1,500-byte frames, against the target of 2,000, so it was not merged. The replay tests of the top level (`fec_replay_*`, 11 tests) and the model that predicts the rewind and replay are in `make test`, and ten of them fail and are listed in `dv/lists/top_fec.known`. `fec_replay_resets` passes only because nothing replays. The cancel tests and `fec_symbol_errors` set CORRECT.BYPASS, so they keep checking the cancel without a replay once it is built. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
+| RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the reader's rewind and corrected replay are not in the RTL, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The interface specification (RS-FEC links, Codeword buffer and replay) gives the design. Of its registers only CORRECT.BYPASS is in the RTL, where it is held and read back but has no effect because there is no rewind, and REWINDS, BEHIND and OVERRUNS read as zero. The FIFO entries are not yet 16 bytes. Of it only the codeword buffer, `dzh_fec_buf` (1,024 words in rows of four in `dzh_ram_sp`), is written, with its bound checker and the proof `fec_buf_prove` of its read point and data in `make formal`. Nothing instantiates it yet, so it is in neither build's file list. A reader was written and integrated, but it lost four blocks after the start of some frames behind a corrected codeword, left bytes outside a frame after an uncorrectable codeword and returned to the fast path 7,713 and 9,688 cycles after one rewind among 64-byte and 1,500-byte frames, against the target of 2,000, so it was not merged. The replay tests of the top level (`fec_replay_*`, 11 tests) and the model that predicts the rewind and replay are in `make test`, and ten of them fail and are listed in `dv/lists/top_fec.known`. `fec_replay_resets` passes only because nothing replays. The cancel tests and `fec_symbol_errors` set CORRECT.BYPASS, so they keep checking the cancel without a replay once it is built. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
 | RS-FEC details taken from secondary sources | The codeword marker pattern, the transcoding of scrambled blocks with the restored nibble, the bit order of the symbols and the marker thresholds were taken from public application notes and are stated in the interface specification (RS-FEC links). They were not checked against the text of IEEE 802.3 Clauses 91 and 108, so a link partner that follows the standard may not interoperate. The testbench's own encoder and decoder follow the same statements, and reedsolo checks only the Reed-Solomon arithmetic. |
 | RS-FEC tests that fail | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. It has not been traced. With the model that holds the frames of FEC ports for their settle it ran past the 900 s limit of `make test`, so its cycle watchdog was lowered from 600,000 to 100,000 cycles, and it now ends by the watchdog before the order errors show, and still fails. `pcs_tx_fec_mode_change` now passes, since the TX mode changes only after the idle block behind the last frame is sent and both paths restart their scrambler at all ones. |
 | Errored blocks at an FEC relock | In `pcs_rx_fec_align_restart`, which clears and sets CTRL.FEC 24 times while the line keeps sending codewords, ERRORED_BLOCKS rose by 23, about one per relock, although the specification counts only invalid blocks received in lock. The test does not check that counter, and the cause has not been traced. |

@@ -1587,9 +1587,9 @@ hold buffers placed. The first layout of
 and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.
 
 The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
-script of their own places the macros in place of the flow's macro placer:
-``syn/pnr_bank_macros.tcl`` for the two banks and ``syn/pnr_lookup_macros.tcl`` for the dzh_book
-hash lookup. A bank holds two copies of two rows of ``fakeram7_2048x39`` macros, five 39-bit
+script of their own, ``syn/pnr_bank_macros.tcl``, places the macros in place of the flow's macro
+placer. The lookup's second layout ran a copy of it that differed only in the instance names it
+matched, and the two were later merged into the one script. A bank holds two copies of two rows of ``fakeram7_2048x39`` macros, five 39-bit
 columns wide in the dzh_book bank and four in the dzh_risk bank. The lookup block holds its two
 hash tables in the same shape, six columns wide, with table 0 in the place of copy 0. The four
 macros of a column face one vertical channel 12 um wide, copy 0 in the lower macro row and copy 1

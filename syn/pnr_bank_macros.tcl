@@ -1,7 +1,8 @@
 # The four macros of each 39-bit column face one channel, copy 0 below and copy 1 above, with
 # their clock pins turned towards the band between the rows where the flops are placed. Left to
 # the flow's macro placer, the macros spread over the die and their clock arrived far later than
-# that of the flops.
+# that of the flops. The two hash tables of the dzh_book lookup block are placed the same way,
+# table 0 as copy 0.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -21,8 +22,8 @@ foreach inst [$block getInsts] {
 
   # the database keeps the brackets of the flat netlist escaped
   set plain [string map {\\ {}} $name]
-  if {![regexp {g_copy\[(\d+)\].*g_r\[(\d+)\]\.g_c\[(\d+)\]} $plain -> copy row column]} {
-    error "pnr_bank_macros.tcl: macro $name is not a bank copy macro"
+  if {![regexp {g_(?:copy|table)\[(\d+)\].*g_r\[(\d+)\]\.g_c\[(\d+)\]} $plain -> copy row column]} {
+    error "pnr_bank_macros.tcl: macro $name is not a bank copy or hash table macro"
   }
   if {$copy > 1 || $row > 1} {
     error "pnr_bank_macros.tcl: macro $name is outside two copies of two rows"

@@ -38,19 +38,15 @@ known issues with its figure and reason.
 | Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and thirteen blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
-issues), with the cancel of frames on a nonzero syndrome and its settle events, the decision field
-copies that give dzh_risk its margin, and more layout blocks. The table above gives the figures of
-the release itself. The figures of the later work are under Measured results. The last
-clean-clone `bash .ci/run` with an empty HOME, on the RTL of this work (57e3d48), passed lint and
-elab of both builds and `make test` with 343 tests passed, none failed and 3 known, in 48.4
-minutes of a partly loaded machine. Its `make coverage` then failed, because the known failure
-`fec_mode_change` ran past the 900 s limit of a test and left no coverage data, so its proofs and
-mutants did not finish. That test's cycle watchdog was lowered so that it ends within the limit
-(see RS-FEC tests that fail), and the known list lost the five cancel tests and
-`fec_symbol_errors`, which now pass. A run of `make mutants` on its own was stopped when it had
-filled the disk, with the rows it had reached killed or waived, so the proofs and the mutant
-table were not run on the final RTL, and the whole of `.ci/run` has not been run again on the final
-commit.
+issues), with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC
+transmit path, the decision field copies that give dzh_risk its margin, the first timing of the
+whole large build and more layout blocks. The table above gives the figures of the release itself.
+The figures of the later work are under Measured results. The last clean-clone `bash .ci/run`
+with an empty HOME, on 86dc9b7 with six cores (`taskset -c 2-7`) while a layout ran on the other
+two, passed in 27.2 minutes: lint and elab of both builds, `make test` with 328 tests passed, none
+failed and 12 known, 97.1 % of lines and 96.8 % of branches with 66 of 68 bins hit, 20 proofs
+passed, and 40 mutant rows with 37 killed and 3 survivors that carry a reason. The commits after
+it change only documents and layout scripts, which CI does not run.
 
 ## Documents
 
@@ -214,8 +210,8 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port, none lost | `large25_line_rate_short`, `make test-long` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 40 rows, 37 killed, 1 shown equivalent, 2 waived | `make mutants` |
-| Code and cover point coverage over `make test` | 98.4 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
-| Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 74 s in all with 2 jobs in the last CI run | `make formal` |
+| Code and cover point coverage over `make test` | 97.1 % of lines and 96.8 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
+| Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 113 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
 | Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |
 | Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,061.5 ps, dzh_parse to dzh_feed 1,094.9 ps, and dzh_risk through dzh_ord back to dzh_risk 1,585.1 ps | the same `make synth` run |

@@ -1074,9 +1074,11 @@ row says otherwise. Cells
 exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
 run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
 layout run times of dzh_ts and dzh_parse, and it does not account for macros.
-``u_host_u_slow_g_port_0_u_port`` and ``g_venue_0_u_book_unit_u_lookup`` were synthesized
-again before their layouts. The slow-path port block has 2,428 cells more than before, on the RTL
-that holds slow-path frames for their settle event.
+``u_host_u_slow_g_port_0_u_port``, ``g_venue_0_u_book_unit_u_lookup`` and
+``g_venue_0_u_feed_u_line_a`` were synthesized again before their layouts. The slow-path port
+block has 2,428 cells more than before, on the RTL that holds slow-path frames for their settle
+event. The line buffer block has 14,695 cells more than before and 3,883 flops, on the RTL that keeps
+waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle).
 
 .. list-table:: Layout blocks
    :header-rows: 1
@@ -1109,11 +1111,11 @@ that holds slow-path frames for their settle event.
    * - dzh_feed
      - ``g_venue_0_u_feed_u_line_a``
      - 2
-     - 18,885
+     - 33,580
      - 7
-     - 605.7
-     - 25
-     - 140
+     - 524.7
+     - 29
+     - 275
    * - dzh_feed
      - ``g_venue_0_u_feed_u_walk``
      - 1
@@ -1299,12 +1301,14 @@ that holds slow-path frames for their settle event.
      - 18
      - 75
 
-Six blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
+Seven blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
 and would need about 18 GB, so it cannot be laid out on this machine at full size. Its 13,074
 flops hold the shadow and active copies of the 32 message types and their eight field
 descriptors. ``u_ord.u_verdict`` (39,196), ``u_feed.u_extract`` (37,449), ``u_ord.u_tmpl``
 (35,037), ``u_host.u_rej`` (31,602) and ``u_ord.u_log`` (30,708) are over the size by 2 to 31 %,
-and each run is estimated to take longer than that of dzh_parse.
+and each run is estimated to take longer than that of dzh_parse. ``u_feed.u_line_a`` (33,580)
+grew over the size with the settle path and was taken into layout all the same (see Block
+layouts).
 
 dzh_risk_session is over the size at full size and is given as a block of the small build, with
 two sessions and one order port in place of eight and two. Its stages and field widths are those
@@ -1328,6 +1332,23 @@ hold buffers placed. The first layout of
 ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints missed hold by up to
 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed
 and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.
+
+The dzh_feed line buffer block ``g_venue_0_u_feed_u_line_a`` holds seven macros: the four line
+banks (``fakeram7_256x256``) and the three 39-bit columns of the packet record RAM
+(``fakeram7_2048x39``). It was laid out with the flow's floorplan, macro placer and clock tree
+settings, as the two blocks with one macro were, by ``make pnr
+PNR_UNIT=g_venue_0_u_feed_u_line_a NUM_CORES=2`` with 2 threads beside other work. The die is
+254.7 um square at 40 % utilisation, and the macros take 21,332.9 of the 25,543.7 um\ :sup:`2`
+of cells. The macro placer put the banks in two rows of two at the lower right and the record
+columns side by side at the lower left. The clock tree drives the macros from a branch of their
+own. After the clock tree, on parasitics estimated from placement, the clock pin of a record
+macro is reached 430.9 ps after the clock input at WC and a flop 265.6 ps after it, and 2,993
+endpoints missed hold by up to 260.4 ps, the worst at data inputs of the record macros. The
+repair placed 3,301 hold buffers and met hold. The worst setup slack was then 4.2 ps at WC, on
+the path from ``payload[170]`` to ``head[365]``, which crosses the block without a flop and passes
+seven hold buffers. Global route left no overflow, and its repair placed 205 more hold buffers.
+The detailed router left 10,855 violations after its first pass and 1,532 after its second, with
+a peak of 15.9 GB.
 
 The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
 script of their own places the macros in place of the flow's macro placer:
@@ -1521,8 +1542,9 @@ Limits
   layouts.
 * Inputs that the unit ties to a constant are free inputs of a block, so a block can keep logic
   that the unit's own synthesis removes.
-* The flow's macro placer has placed only blocks with a single macro, the dzh_host order log
-  and slow-path port blocks. Blocks with columns of macros are placed by their own scripts.
+* The flow's macro placer has placed the dzh_host order log and slow-path port blocks, with one
+  macro each, and the dzh_feed line buffer block with seven. Blocks with columns of macros are
+  placed by their own scripts.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

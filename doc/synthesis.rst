@@ -949,6 +949,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 33.4
      - 6,328
+   * - dzh_feed, line buffer block
+     - ``g_venue_0_u_feed_u_line_a``, large build
+     - 40,006
+     - 26,153.6
+     - 41.0
+     - 80.1
+     - 53.8
+     - 991.7
+     - 17.4
+     - 0
+     - 107.4
+     - 16,541
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -1023,6 +1035,12 @@ by ``make pnr-report``:
   133.3 to 278.5 ps of the flop clock pins over both corners. After the clock tree, 590 endpoints
   missed hold by up to 273.7 ps, and the repair placed 3,459 hold buffers. Its worst hold path
   at the fast corner ends at a data input of the macro.
+* dzh_feed line buffer block: ``make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`` (33,580 cells,
+  524.7 ps before placement). Its seven macros were placed by the flow's macro placer on the die
+  of the 40 % utilisation, with the flow's clock tree (see Block layouts). Its worst setup path at
+  both corners runs from the ``payload`` input to the ``head`` output, and its worst hold path at
+  the fast corner ends at a data input of a record RAM macro.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
@@ -1319,13 +1337,13 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Thirteen blocks meet every sign-off criterion, and their figures are in Results:
+threads. Fourteen blocks meet every sign-off criterion, and their figures are in Results:
 ``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt``,
 ``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``, ``g_venue_0_u_feed_u_intake``,
 ``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil``,
-``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port``. Six of them were laid out one after
-another on a loaded machine, and ``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port`` with 2
-threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
+``u_host_u_log``, ``u_host_u_slow_g_port_0_u_port`` and ``g_venue_0_u_feed_u_line_a``. Six of
+them were laid out one after another on a loaded machine, and the last three with 2 threads
+beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
 stopped in clock tree synthesis: 1,133 endpoints missed hold by up to 110.8 ps, nearly all of them
 flops written straight from the block's inputs, and the repair reached the 40 % budget with 3,457
 hold buffers placed. The first layout of
@@ -1347,8 +1365,9 @@ endpoints missed hold by up to 260.4 ps, the worst at data inputs of the record 
 repair placed 3,301 hold buffers and met hold. The worst setup slack was then 4.2 ps at WC, on
 the path from ``payload[170]`` to ``head[365]``, which crosses the block without a flop and passes
 seven hold buffers. Global route left no overflow, and its repair placed 205 more hold buffers.
-The detailed router left 10,855 violations after its first pass and 1,532 after its second, with
-a peak of 15.9 GB.
+The detailed router left 10,855 violations after its first pass and none after its seventh. With
+extracted parasitics the setup slack of that path is 80.1 ps at WC, and the block meets every
+sign-off criterion. The run took 107.4 minutes and 16.5 GB, most of both in detailed route.
 
 The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
 script of their own places the macros in place of the flow's macro placer:

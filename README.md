@@ -35,7 +35,7 @@ known issues with its figure and reason.
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design has not been synthesized at once (see Whole design not timed) | `make synth-<unit>` |
-| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and thirteen blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
+| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and fourteen blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
 issues), with the cancel of frames on a nonzero syndrome and its settle events, the decision field
@@ -240,7 +240,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_host order log block `u_host.u_log` with its buffer macro (4,137 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,422.4 and 21.3 ps at WC, 1,711.9 and 9.1 ps at BC | `syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`, `make pnr PNR_UNIT=u_host_u_log`, `make pnr-report` |
 | Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout), standing for the six slow-path ports | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: stops in clock tree synthesis, where hold is missed by up to 752.6 ps on 1,294 endpoints and the repair stops at the 40 % budget with 8,441 hold buffers placed and 534.9 ps still missing (see Layout of the large units) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
-| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (33,580 cells before layout), standing for the two lines of both venues | not finished: in detailed route with 1,532 violations left after the second pass. After the clock tree, hold was met with 3,301 hold buffers and setup by 4.2 ps at WC (see Layout of the large units) | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a` |
+| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
 passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
@@ -277,7 +277,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Thirteen blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The dzh_feed line buffer block grew to 33,580 cells with the settle path and was laid out with its seven macros placed by the flow. Its clock tree reached a record RAM macro 430.9 ps after the clock input at WC, against 265.6 ps at a flop, the repair met hold with 3,301 buffers, and the run has not finished detailed route (1,532 violations after the second pass). The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Fourteen blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake, arbiter and line buffer, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block, at 33,580 cells with the settle path, meets it with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the codeword buffer, the reader's rewind and corrected replay and the bypass-correction bit are not built, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The counters REWINDS and cycles behind do not exist. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |

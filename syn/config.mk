@@ -64,15 +64,11 @@ DZH_DIE_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank  = 0 0 224.6 373.2
 DZH_CORE_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = 5 5 219.6 368.2
 DZH_DIE_g_venue_0_u_book_unit_u_lookup                 = 0 0 332.0 373.2
 DZH_CORE_g_venue_0_u_book_unit_u_lookup                = 5 5 327.0 368.2
-DZH_MACRO_TCL_g_venue_0_u_book_unit_u_lookup           = $(DZH_ROOT)/syn/pnr_bank_macros.tcl
 ifneq ($(DZH_DIE_$(DZH_UNIT)),)
 export CORE_UTILIZATION =
 export DIE_AREA            = $(DZH_DIE_$(DZH_UNIT))
 export CORE_AREA           = $(DZH_CORE_$(DZH_UNIT))
 export MACRO_PLACEMENT_TCL = $(DZH_ROOT)/syn/pnr_bank_macros.tcl
-endif
-ifneq ($(DZH_MACRO_TCL_$(DZH_UNIT)),)
-export MACRO_PLACEMENT_TCL = $(DZH_MACRO_TCL_$(DZH_UNIT))
 endif
 
 # The fakeram Liberty gives no clock tree delay, so a separate macro tree only delays the

@@ -162,7 +162,13 @@ module dzh_serdes_rx_bfm
     int xcount = fec_xcount;
     longint number = fec_current;
     if (c % 8 != 7 || slot % 4 != 3) return 0;
-    for (int g = 0; g < slot / 4; g++) begin
+    advance_groups(slot / 4, xcount, number);
+    return xcount == FEC_XBLOCKS - 1;
+  endfunction
+
+  // transcoded block count and codeword number after the given groups, markers included
+  function automatic void advance_groups(int groups, inout int xcount, inout longint number);
+    for (int g = 0; g < groups; g++) begin
       xcount++;
       if (xcount == FEC_XBLOCKS) begin
         xcount = 0;
@@ -170,7 +176,6 @@ module dzh_serdes_rx_bfm
         if ((number - fec_origin) % fec_spacing == 0) xcount = 1;
       end
     end
-    return xcount == FEC_XBLOCKS - 1;
   endfunction
 
   // In FEC mode the byte's position depends on the kinds of the blocks in its group and on
@@ -265,14 +270,7 @@ module dzh_serdes_rx_bfm
     int slot = fec_group_size + int'((char_pos + chars) / 8 - char_pos / 8);
     int xcount = fec_xcount;
     longint number = fec_current;
-    for (int g = 0; g < slot / 4; g++) begin
-      xcount++;
-      if (xcount == FEC_XBLOCKS) begin
-        xcount = 0;
-        number++;
-        if ((number - fec_origin) % fec_spacing == 0) xcount = 1;
-      end
-    end
+    advance_groups(slot / 4, xcount, number);
     return number;
   endfunction
 

@@ -572,8 +572,9 @@ module dzh_feed_line
     if (record_fetch_now) begin
       record_inflight_index <= record_fetch_base;
     end
+    // the verdict or settle of the packet's own frame can come with its first beat
     if (accept_new) begin
-      in_rec.packet <= incoming;
+      in_rec.packet <= packet_verdict(incoming, verdict, settle);
       in_rec.cut <= 1'b0;
     end else begin
       in_rec.packet <= in_seen;

@@ -12,483 +12,739 @@
 #define DZH_FEC_PORT_BASE 0x4000u
 #define DZH_FEC_PORT_STRIDE 0x0100u
 
+/* Book state. */
 #define DZH_BOOK_STATUS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0080u)
 #define DZH_BOOK_STATUS_RESET 0x00000000u
+/* The RAM sweep after reset has ended. */
 #define DZH_BOOK_STATUS_INIT_DONE_LSB 0u
 #define DZH_BOOK_STATUS_INIT_DONE_MASK 0x00000001u
+/* msg.stall is high. */
 #define DZH_BOOK_STATUS_STALL_LSB 1u
 #define DZH_BOOK_STATUS_STALL_MASK 0x00000002u
+/* Keys looked up. */
 #define DZH_BOOK_LOOKUPS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0084u)
 #define DZH_BOOK_LOOKUPS_RESET 0x00000000u
+/* Lookups that matched no slot. */
 #define DZH_BOOK_MISSES(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0088u)
 #define DZH_BOOK_MISSES_RESET 0x00000000u
+/* Cycles with msg.stall high after the sweep. */
 #define DZH_BOOK_STALL_CYCLES(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x008cu)
 #define DZH_BOOK_STALL_CYCLES_RESET 0x00000000u
+/* Highest occupancy of any bank write buffer since reset. */
 #define DZH_BOOK_WB_PEAK(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0090u)
 #define DZH_BOOK_WB_PEAK_RESET 0x00000000u
 
+/* RS-FEC receive state as seen on core_clk. */
 #define DZH_FEC_STATUS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0000u)
 #define DZH_FEC_STATUS_RESET 0x00000000u
+/* Codeword alignment lock. */
 #define DZH_FEC_STATUS_ALIGN_LOCK_LSB 0u
 #define DZH_FEC_STATUS_ALIGN_LOCK_MASK 0x00000001u
+/* High symbol error ratio. */
 #define DZH_FEC_STATUS_HI_SER_LSB 1u
 #define DZH_FEC_STATUS_HI_SER_MASK 0x00000002u
+/* Codewords from one codeword marker to the next, for both directions of the port. A link
+   partner that follows the standard needs 1024. A smaller value serves tests against a partner
+   set the same, and values below 4 are taken as 4. */
 #define DZH_FEC_SPACING(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0004u)
 #define DZH_FEC_SPACING_RESET 0x00000400u
+/* Marker spacing in codewords. */
 #define DZH_FEC_SPACING_CODEWORDS_LSB 0u
 #define DZH_FEC_SPACING_CODEWORDS_MASK 0x000007ffu
+/* High symbol error ratio thresholds. */
 #define DZH_FEC_SER(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0008u)
 #define DZH_FEC_SER_RESET 0x01a12000u
+/* Window in codewords (8192). */
 #define DZH_FEC_SER_WINDOW_LSB 0u
 #define DZH_FEC_SER_WINDOW_MASK 0x0000ffffu
+/* Symbol errors within one window that assert HI_SER (417). */
 #define DZH_FEC_SER_LIMIT_LSB 16u
 #define DZH_FEC_SER_LIMIT_MASK 0xffff0000u
+/* Correction of the RS-FEC receive path. */
 #define DZH_FEC_CORRECT(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x000cu)
 #define DZH_FEC_CORRECT_RESET 0x00000000u
+/* 1 turns off the rewind and the corrected replay, so a frame cancelled for a codeword with a
+   nonzero syndrome is lost. The decoder still runs and is still counted. */
 #define DZH_FEC_CORRECT_BYPASS_LSB 0u
 #define DZH_FEC_CORRECT_BYPASS_MASK 0x00000001u
+/* Codewords received in alignment lock. */
 #define DZH_FEC_CODEWORDS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0010u)
 #define DZH_FEC_CODEWORDS_RESET 0x00000000u
+/* Codewords with a nonzero syndrome that the decoder could correct. */
 #define DZH_FEC_CORRECTED(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0014u)
 #define DZH_FEC_CORRECTED_RESET 0x00000000u
+/* Symbols that the decoder found in error in codewords it could correct. */
 #define DZH_FEC_CORRECTED_SYMBOLS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0018u)
 #define DZH_FEC_CORRECTED_SYMBOLS_RESET 0x00000000u
+/* Codewords with a nonzero syndrome that the decoder could not correct. */
 #define DZH_FEC_UNCORRECTABLE(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x001cu)
 #define DZH_FEC_UNCORRECTABLE_RESET 0x00000000u
+/* Falls of alignment lock that were not caused by a reset, a rate change or a mode change. */
 #define DZH_FEC_ALIGN_LOSSES(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0020u)
 #define DZH_FEC_ALIGN_LOSSES_RESET 0x00000000u
+/* Codeword markers that did not match where alignment lock expected them. */
 #define DZH_FEC_MARKER_ERRORS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0024u)
 #define DZH_FEC_MARKER_ERRORS_RESET 0x00000000u
+/* Frames of the port cancelled for a codeword with a nonzero syndrome, both those given
+   VERDICT_CANCEL and the waiting frames settled with cancel. The RX MAC serves it, because its
+   own block is full. */
 #define DZH_FEC_CANCELLED(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0028u)
 #define DZH_FEC_CANCELLED_RESET 0x00000000u
+/* Rewinds of the codeword buffer reader for a codeword with a nonzero syndrome. */
 #define DZH_FEC_REWINDS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x002cu)
 #define DZH_FEC_REWINDS_RESET 0x00000000u
+/* Cycles of core_clk in which the port was not bypassed, that is, its stream was read from the
+   codeword buffer behind the write point, as seen on core_clk through a synchronizer. */
 #define DZH_FEC_BEHIND(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0030u)
 #define DZH_FEC_BEHIND_RESET 0x00000000u
+/* Replays abandoned because the word being written was 1024 words ahead of the reader's read
+   point. */
 #define DZH_FEC_OVERRUNS(p) (DZH_FEC_PORT_BASE + (unsigned)(p) * DZH_FEC_PORT_STRIDE + 0x0034u)
 #define DZH_FEC_OVERRUNS_RESET 0x00000000u
 
+/* Venue control. */
 #define DZH_FEED_CTRL(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0000u)
 #define DZH_FEED_CTRL_RESET 0x00000000u
+/* Packets are judged and decoded. While clear every packet is dropped at the head. */
 #define DZH_FEED_CTRL_ENABLE_LSB 0u
 #define DZH_FEED_CTRL_ENABLE_MASK 0x00000001u
+/* Template commit. */
 #define DZH_FEED_COMMIT(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0004u)
 #define DZH_FEED_COMMIT_RESET 0x00000000u
+/* Writing 1 copies the shadow templates into the active copy at the next packet boundary. */
 #define DZH_FEED_COMMIT_GO_LSB 0u
 #define DZH_FEED_COMMIT_GO_MASK 0x00000001u
+/* Decoder state. */
 #define DZH_FEED_STATUS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0008u)
 #define DZH_FEED_STATUS_RESET 0x00000000u
+/* A commit has been requested and not yet made. */
 #define DZH_FEED_STATUS_COMMIT_PENDING_LSB 0u
 #define DZH_FEED_STATUS_COMMIT_PENDING_MASK 0x00000001u
+/* A packet above the expected number waits at the head of line A. */
 #define DZH_FEED_STATUS_WAITING_A_LSB 1u
 #define DZH_FEED_STATUS_WAITING_A_MASK 0x00000002u
+/* A packet above the expected number waits at the head of line B. */
 #define DZH_FEED_STATUS_WAITING_B_LSB 2u
 #define DZH_FEED_STATUS_WAITING_B_MASK 0x00000004u
+/* Line that the decoder serves or will serve next (0 for A, 1 for B). */
 #define DZH_FEED_STATUS_LINE_LSB 3u
 #define DZH_FEED_STATUS_LINE_MASK 0x00000008u
+/* Cycles that a packet above the expected number waits at its head for the other line before the
+   gap is declared (32,226 cycles is 100 us). The gap is declared earlier if the waiting line
+   fills first. */
 #define DZH_FEED_HOLD(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x000cu)
 #define DZH_FEED_HOLD_RESET 0x00007de2u
+/* Expected sequence number bits 31:0. A write is staged. A read returns the current value and
+   captures bits 63:32 for the next read of EXPECTED_HI. */
 #define DZH_FEED_EXPECTED_LO(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0010u)
 #define DZH_FEED_EXPECTED_LO_RESET 0x00000000u
+/* Expected sequence number bits 63:32. A write loads the whole number from this write and the
+   staged EXPECTED_LO. */
 #define DZH_FEED_EXPECTED_HI(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0014u)
 #define DZH_FEED_EXPECTED_HI_RESET 0x00000000u
+/* Duplicate packets dropped, wrapping. */
 #define DZH_FEED_DUPLICATES(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0020u)
 #define DZH_FEED_DUPLICATES_RESET 0x00000000u
+/* Gap events raised, wrapping. */
 #define DZH_FEED_GAPS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0024u)
 #define DZH_FEED_GAPS_RESET 0x00000000u
+/* Packets ended by a malformed or missing message or shorter than their header, wrapping. */
 #define DZH_FEED_MALFORMED(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0028u)
 #define DZH_FEED_MALFORMED_RESET 0x00000000u
+/* Messages of unknown type shown, wrapping. */
 #define DZH_FEED_UNKNOWN(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x002cu)
 #define DZH_FEED_UNKNOWN_RESET 0x00000000u
+/* Packets dropped for a bad verdict while waiting, no room in the line buffer, a payload over
+   1,536 bytes or a clear ENABLE, wrapping. */
 #define DZH_FEED_DROPPED(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0030u)
 #define DZH_FEED_DROPPED_RESET 0x00000000u
+/* Tainted events raised, wrapping. */
 #define DZH_FEED_TAINTED(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0034u)
 #define DZH_FEED_TAINTED_RESET 0x00000000u
+/* Events lost to a full event queue, wrapping. */
 #define DZH_FEED_EVENTS_LOST(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0038u)
 #define DZH_FEED_EVENTS_LOST_RESET 0x00000000u
+/* Messages shown on the message interface, wrapping. */
 #define DZH_FEED_MESSAGES(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x003cu)
 #define DZH_FEED_MESSAGES_RESET 0x00000000u
+/* Packets accepted, wrapping. */
 #define DZH_FEED_PACKETS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0040u)
 #define DZH_FEED_PACKETS_RESET 0x00000000u
 
+/* Block identifier. */
 #define DZH_HOST_ID 0x0000u
 #define DZH_HOST_ID_RESET 0x445a4832u
+/* Major version in bits 31:16 and minor version in bits 15:0. */
 #define DZH_HOST_VERSION 0x0004u
 #define DZH_HOST_VERSION_RESET 0x00010000u
+/* Build parameters. */
 #define DZH_HOST_BUILD 0x0008u
 #define DZH_HOST_BUILD_RESET 0x00000000u
+/* Number of venues. */
 #define DZH_HOST_BUILD_VENUES_LSB 0u
 #define DZH_HOST_BUILD_VENUES_MASK 0x0000000fu
+/* Number of order ports. */
 #define DZH_HOST_BUILD_ORDER_PORTS_LSB 4u
 #define DZH_HOST_BUILD_ORDER_PORTS_MASK 0x000000f0u
+/* Number of TCP sessions. */
 #define DZH_HOST_BUILD_SESSIONS_LSB 8u
 #define DZH_HOST_BUILD_SESSIONS_MASK 0x0000ff00u
+/* Ports can run at 25G. */
 #define DZH_HOST_BUILD_RATE_25G_LSB 16u
 #define DZH_HOST_BUILD_RATE_25G_MASK 0x00010000u
+/* Scratch register with no effect. */
 #define DZH_HOST_SCRATCH 0x000cu
 #define DZH_HOST_SCRATCH_RESET 0x00000000u
+/* Table entry staging bits 31:0. */
 #define DZH_HOST_TBL_DATA0 0x0040u
 #define DZH_HOST_TBL_DATA0_RESET 0x00000000u
+/* Table entry staging bits 63:32. */
 #define DZH_HOST_TBL_DATA1 0x0044u
 #define DZH_HOST_TBL_DATA1_RESET 0x00000000u
+/* Table entry staging bits 95:64. */
 #define DZH_HOST_TBL_DATA2 0x0048u
 #define DZH_HOST_TBL_DATA2_RESET 0x00000000u
+/* Table entry staging bits 127:96. */
 #define DZH_HOST_TBL_DATA3 0x004cu
 #define DZH_HOST_TBL_DATA3_RESET 0x00000000u
+/* Table entry staging bits 159:128. */
 #define DZH_HOST_TBL_DATA4 0x0050u
 #define DZH_HOST_TBL_DATA4_RESET 0x00000000u
+/* Table entry staging bits 191:160. */
 #define DZH_HOST_TBL_DATA5 0x0054u
 #define DZH_HOST_TBL_DATA5_RESET 0x00000000u
+/* Table entry staging bits 223:192. */
 #define DZH_HOST_TBL_DATA6 0x0058u
 #define DZH_HOST_TBL_DATA6_RESET 0x00000000u
+/* Table entry staging bits 255:224. */
 #define DZH_HOST_TBL_DATA7 0x005cu
 #define DZH_HOST_TBL_DATA7_RESET 0x00000000u
+/* Starts a table access. A write copies the staging registers into the entry. A read copies the
+   entry into the staging registers. Writes while TBL_STATUS.BUSY is set are ignored and counted
+   in TBL_STATUS.DROPPED. */
 #define DZH_HOST_TBL_CMD 0x0060u
 #define DZH_HOST_TBL_CMD_RESET 0x00000000u
+/* Table identifier. */
 #define DZH_HOST_TBL_CMD_TABLE_LSB 0u
 #define DZH_HOST_TBL_CMD_TABLE_MASK 0x0000003fu
+/* One for a write and zero for a read. */
 #define DZH_HOST_TBL_CMD_WRITE_LSB 8u
 #define DZH_HOST_TBL_CMD_WRITE_MASK 0x00000100u
+/* Entry index. */
 #define DZH_HOST_TBL_CMD_INDEX_LSB 16u
 #define DZH_HOST_TBL_CMD_INDEX_MASK 0xffff0000u
+/* Table engine state. */
 #define DZH_HOST_TBL_STATUS 0x0064u
 #define DZH_HOST_TBL_STATUS_RESET 0x00000000u
+/* An access is in progress. */
 #define DZH_HOST_TBL_STATUS_BUSY_LSB 0u
 #define DZH_HOST_TBL_STATUS_BUSY_MASK 0x00000001u
+/* The last command timed out. Cleared by the next accepted command. */
 #define DZH_HOST_TBL_STATUS_ERROR_LSB 1u
 #define DZH_HOST_TBL_STATUS_ERROR_MASK 0x00000002u
+/* Commands ignored while busy, saturating. */
 #define DZH_HOST_TBL_STATUS_DROPPED_LSB 8u
 #define DZH_HOST_TBL_STATUS_DROPPED_MASK 0x0000ff00u
+/* Commands that timed out, saturating. */
 #define DZH_HOST_TBL_STATUS_TIMEOUTS_LSB 16u
 #define DZH_HOST_TBL_STATUS_TIMEOUTS_MASK 0x00ff0000u
+/* Table engine timeout. */
 #define DZH_HOST_TBL_TIMEOUT 0x0068u
 #define DZH_HOST_TBL_TIMEOUT_RESET 0x00001000u
+/* Cycles after the request cycle in which an ack is still accepted. */
 #define DZH_HOST_TBL_TIMEOUT_CYCLES_LSB 0u
 #define DZH_HOST_TBL_TIMEOUT_CYCLES_MASK 0x0000ffffu
+/* Records sent on the order log stream. */
 #define DZH_HOST_LOG_RECORDS 0x0080u
 #define DZH_HOST_LOG_RECORDS_RESET 0x00000000u
+/* Order log credits returned to risk. */
 #define DZH_HOST_LOG_CREDITS 0x0084u
 #define DZH_HOST_LOG_CREDITS_RESET 0x00000000u
+/* Host frames passed to the order unit. */
 #define DZH_HOST_TXI_FRAMES 0x0088u
 #define DZH_HOST_TXI_FRAMES_RESET 0x00000000u
+/* Reject records kept in the reject queue. */
 #define DZH_HOST_REJ_RECORDS 0x0090u
 #define DZH_HOST_REJ_RECORDS_RESET 0x00000000u
+/* Reject records lost because the reject queue was full. */
 #define DZH_HOST_REJ_LOST 0x0094u
 #define DZH_HOST_REJ_LOST_RESET 0x00000000u
+/* Feed event records kept in the event queue. */
 #define DZH_HOST_EVT_RECORDS 0x00a0u
 #define DZH_HOST_EVT_RECORDS_RESET 0x00000000u
+/* Feed events merged into the newest record of the event queue. */
 #define DZH_HOST_EVT_MERGED 0x00a4u
 #define DZH_HOST_EVT_MERGED_RESET 0x00000000u
+/* Feed events lost because the event queue was full. */
 #define DZH_HOST_EVT_LOST 0x00a8u
 #define DZH_HOST_EVT_LOST_RESET 0x00000000u
+/* Slow-path frames sent on the slow-path stream. */
 #define DZH_HOST_SLOW_FRAMES 0x00b0u
 #define DZH_HOST_SLOW_FRAMES_RESET 0x00000000u
+/* Slow-path frames dropped because the buffer or the frame queue of their port was full. */
 #define DZH_HOST_SLOW_DROPPED 0x00b4u
 #define DZH_HOST_SLOW_DROPPED_RESET 0x00000000u
 
+/* Longest good frame without VLAN tags, in bytes from the destination address through the FCS.
+   Four bytes are added per VLAN tag. */
 #define DZH_MAC_RX_MAX_LEN(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0040u)
 #define DZH_MAC_RX_MAX_LEN_RESET 0x000005eeu
+/* Length limit in bytes. */
 #define DZH_MAC_RX_MAX_LEN_BYTES_LSB 0u
 #define DZH_MAC_RX_MAX_LEN_BYTES_MASK 0x00003fffu
+/* Frames with a good verdict. */
 #define DZH_MAC_RX_GOOD(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0044u)
 #define DZH_MAC_RX_GOOD_RESET 0x00000000u
+/* Frames with verdict FCS. */
 #define DZH_MAC_RX_FCS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0048u)
 #define DZH_MAC_RX_FCS_RESET 0x00000000u
+/* Frames with verdict RUNT. */
 #define DZH_MAC_RX_RUNT(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x004cu)
 #define DZH_MAC_RX_RUNT_RESET 0x00000000u
+/* Frames with verdict OVERSIZE. */
 #define DZH_MAC_RX_OVERSIZE(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0050u)
 #define DZH_MAC_RX_OVERSIZE_RESET 0x00000000u
+/* Frames with verdict PREAMBLE. */
 #define DZH_MAC_RX_PREAMBLE(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0054u)
 #define DZH_MAC_RX_PREAMBLE_RESET 0x00000000u
+/* Frames with verdict ERROR. */
 #define DZH_MAC_RX_ERROR(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0058u)
 #define DZH_MAC_RX_ERROR_RESET 0x00000000u
+/* Frames with verdict CUT. */
 #define DZH_MAC_RX_CUT(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x005cu)
 #define DZH_MAC_RX_CUT_RESET 0x00000000u
 
+/* Host frames discarded when stored. */
 #define DZH_ORD_TXI_DISCARDS 0x0200u
 #define DZH_ORD_TXI_DISCARDS_RESET 0x00000000u
+/* Session host frames refused by risk with a reason other than REJ_WRONG_PORT. */
 #define DZH_ORD_REFUSED 0x0204u
 #define DZH_ORD_REFUSED_RESET 0x00000000u
+/* Orders whose copy and status records were sent. */
 #define DZH_ORD_LOG_ORDERS 0x0208u
 #define DZH_ORD_LOG_ORDERS_RESET 0x00000000u
+/* Sticky error flags, cleared by reset. Both stay clear in correct operation. */
 #define DZH_ORD_ERRORS 0x020cu
 #define DZH_ORD_ERRORS_RESET 0x00000000u
+/* An order arrived for a full session queue and was lost. */
 #define DZH_ORD_ERRORS_QUEUE_OVERFLOW_LSB 0u
 #define DZH_ORD_ERRORS_QUEUE_OVERFLOW_MASK 0x00000001u
+/* An order started with no room left in its port's log hold. */
 #define DZH_ORD_ERRORS_HOLD_OVERFLOW_LSB 1u
 #define DZH_ORD_ERRORS_HOLD_OVERFLOW_MASK 0x00000002u
+/* Session host frames refused by risk with REJ_WRONG_PORT. */
 #define DZH_ORD_PORT_REFUSED 0x0210u
 #define DZH_ORD_PORT_REFUSED_RESET 0x00000000u
 
+/* Frames started on the port. */
 #define DZH_ORD_PORT_TX_FRAMES(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00c0u)
 #define DZH_ORD_PORT_TX_FRAMES_RESET 0x00000000u
+/* Host frames started on the port. */
 #define DZH_ORD_PORT_HOST_FRAMES(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00c4u)
 #define DZH_ORD_PORT_HOST_FRAMES_RESET 0x00000000u
+/* Sequence number given to the last session host frame started on the port. */
 #define DZH_ORD_PORT_HOST_SEQ(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00c8u)
 #define DZH_ORD_PORT_HOST_SEQ_RESET 0x00000000u
+/* Frames that ended with end_aborted. */
 #define DZH_ORD_PORT_ABORTS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00ccu)
 #define DZH_ORD_PORT_ABORTS_RESET 0x00000000u
+/* Abortable order frames aborted because the trigger verdict was still unknown before the
+   earliest commit of their last FCS block. */
 #define DZH_ORD_PORT_PENDING_ABORTS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00d0u)
 #define DZH_ORD_PORT_PENDING_ABORTS_RESET 0x00000000u
 
+/* Acknowledgement number sent in the session's frames. */
 #define DZH_ORD_SESSION_ACK(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0000u)
 #define DZH_ORD_SESSION_ACK_RESET 0x00000000u
+/* Advertised window sent in the session's frames. */
 #define DZH_ORD_SESSION_WINDOW(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0004u)
 #define DZH_ORD_SESSION_WINDOW_RESET 0x00000000u
+/* TCP window field. */
 #define DZH_ORD_SESSION_WINDOW_WINDOW_LSB 0u
 #define DZH_ORD_SESSION_WINDOW_WINDOW_MASK 0x0000ffffu
+/* Template commit. */
 #define DZH_ORD_SESSION_COMMIT(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0008u)
 #define DZH_ORD_SESSION_COMMIT_RESET 0x00000000u
+/* Write 1 to make the shadow template active. */
 #define DZH_ORD_SESSION_COMMIT_COMMIT_LSB 0u
 #define DZH_ORD_SESSION_COMMIT_COMMIT_MASK 0x00000001u
+/* Template and session state. */
 #define DZH_ORD_SESSION_STATUS(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x000cu)
 #define DZH_ORD_SESSION_STATUS_RESET 0x00000000u
+/* A commit has not yet taken effect. */
 #define DZH_ORD_SESSION_STATUS_COMMIT_PENDING_LSB 0u
 #define DZH_ORD_SESSION_STATUS_COMMIT_PENDING_MASK 0x00000001u
+/* Template buffer in use. */
 #define DZH_ORD_SESSION_STATUS_ACTIVE_LSB 1u
 #define DZH_ORD_SESSION_STATUS_ACTIVE_MASK 0x00000002u
+/* A template has been committed since reset. */
 #define DZH_ORD_SESSION_STATUS_TEMPLATE_VALID_LSB 2u
 #define DZH_ORD_SESSION_STATUS_TEMPLATE_VALID_MASK 0x00000004u
+/* The peer sent RST or FIN. */
 #define DZH_ORD_SESSION_STATUS_DOWN_LSB 3u
 #define DZH_ORD_SESSION_STATUS_DOWN_MASK 0x00000008u
+/* Next sequence number to send. */
 #define DZH_ORD_SESSION_SND_NXT(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0010u)
 #define DZH_ORD_SESSION_SND_NXT_RESET 0x00000000u
+/* Oldest unacknowledged sequence number. */
 #define DZH_ORD_SESSION_SND_UNA(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0014u)
 #define DZH_ORD_SESSION_SND_UNA_RESET 0x00000000u
+/* Peer receive window in bytes. */
 #define DZH_ORD_SESSION_PEER_WND(s) (DZH_SESSION_BASE + (unsigned)(s) * DZH_SESSION_STRIDE + 0x0018u)
 #define DZH_ORD_SESSION_PEER_WND_RESET 0x00000000u
 
+/* Handling of feed port frames that no filter entry decides. */
 #define DZH_PARSE_ACTION(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0060u)
 #define DZH_PARSE_ACTION_RESET 0x00000001u
+/* Action for IPv4 UDP frames that match no enabled entry (0 feed, 1 host, 2 or 3 drop). */
 #define DZH_PARSE_ACTION_MISS_LSB 0u
 #define DZH_PARSE_ACTION_MISS_MASK 0x00000003u
+/* Drop frames kept out of the feed by a header check instead of sending them to the host. */
 #define DZH_PARSE_ACTION_OTHER_DROP_LSB 4u
 #define DZH_PARSE_ACTION_OTHER_DROP_MASK 0x00000010u
+/* Frames accepted for the feed. */
 #define DZH_PARSE_FEED(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0064u)
 #define DZH_PARSE_FEED_RESET 0x00000000u
+/* Frames sent to the host slow path. */
 #define DZH_PARSE_HOST(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0068u)
 #define DZH_PARSE_HOST_RESET 0x00000000u
+/* Frames kept out of the feed because they are not IPv4. */
 #define DZH_PARSE_NOT_IPV4(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x006cu)
 #define DZH_PARSE_NOT_IPV4_RESET 0x00000000u
+/* Frames kept out of the feed by a bad IPv4 header checksum. */
 #define DZH_PARSE_BAD_CHECKSUM(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0070u)
 #define DZH_PARSE_BAD_CHECKSUM_RESET 0x00000000u
+/* Frames kept out of the feed because they are IPv4 fragments. */
 #define DZH_PARSE_FRAGMENT(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0074u)
 #define DZH_PARSE_FRAGMENT_RESET 0x00000000u
+/* Frames kept out of the feed by inconsistent or truncated headers. */
 #define DZH_PARSE_BAD_LENGTH(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0078u)
 #define DZH_PARSE_BAD_LENGTH_RESET 0x00000000u
+/* Frames kept out of the feed because they are not UDP. */
 #define DZH_PARSE_NOT_UDP(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x007cu)
 #define DZH_PARSE_NOT_UDP_RESET 0x00000000u
+/* Frames kept out of the feed because they match no enabled entry. */
 #define DZH_PARSE_NO_MATCH(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0080u)
 #define DZH_PARSE_NO_MATCH_RESET 0x00000000u
+/* Frames dropped by the action of the matching entry. */
 #define DZH_PARSE_FILTER_DROP(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0084u)
 #define DZH_PARSE_FILTER_DROP_RESET 0x00000000u
+/* Frames of this port with a bad verdict. */
 #define DZH_PARSE_BAD_FRAME(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0088u)
 #define DZH_PARSE_BAD_FRAME_RESET 0x00000000u
 
+/* Port control. The TX PCS of the same port takes its rate and FEC mode from writes to this
+   register, so RATE and FEC set both directions of the port. */
 #define DZH_PCS_RX_CTRL(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0000u)
 #define DZH_PCS_RX_CTRL_RESET 0x00000000u
+/* Port rate, 0 for 10G and 1 for 25G. Ignored in the small build. */
 #define DZH_PCS_RX_CTRL_RATE_LSB 0u
 #define DZH_PCS_RX_CTRL_RATE_MASK 0x00000001u
+/* RS-FEC mode, 1 to send and receive RS(528,514) codewords. It takes effect only at 25G in the
+   large build, and a change restarts alignment as a rate change restarts block lock. */
 #define DZH_PCS_RX_CTRL_FEC_LSB 1u
 #define DZH_PCS_RX_CTRL_FEC_MASK 0x00000002u
+/* Block lock thresholds. */
 #define DZH_PCS_RX_LOCK(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0004u)
 #define DZH_PCS_RX_LOCK_RESET 0x00001040u
+/* Valid sync headers in a row that gain lock, and the length of the test window (64). */
 #define DZH_PCS_RX_LOCK_GOOD_LSB 0u
 #define DZH_PCS_RX_LOCK_GOOD_MASK 0x0000007fu
+/* Invalid sync headers within one test window that lose lock (16). */
 #define DZH_PCS_RX_LOCK_BAD_LSB 8u
 #define DZH_PCS_RX_LOCK_BAD_MASK 0x00001f00u
+/* Length of the hi-BER window in rx_clk cycles (40283, which is 125 us at 322.265625 MHz). */
 #define DZH_PCS_RX_BER_WINDOW(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0008u)
 #define DZH_PCS_RX_BER_WINDOW_RESET 0x00009d5bu
+/* Window length in cycles. */
 #define DZH_PCS_RX_BER_WINDOW_CYCLES_LSB 0u
 #define DZH_PCS_RX_BER_WINDOW_CYCLES_MASK 0x000fffffu
+/* Invalid sync headers within one window that assert hi-BER (16). */
 #define DZH_PCS_RX_BER_LIMIT(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x000cu)
 #define DZH_PCS_RX_BER_LIMIT_RESET 0x00000010u
+/* Invalid sync header count. */
 #define DZH_PCS_RX_BER_LIMIT_COUNT_LSB 0u
 #define DZH_PCS_RX_BER_LIMIT_COUNT_MASK 0x000000ffu
+/* Link fault detection thresholds. */
 #define DZH_PCS_RX_FAULT(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0010u)
 #define DZH_PCS_RX_FAULT_RESET 0x00008004u
+/* Fault sequences of one type that set the fault (4). */
 #define DZH_PCS_RX_FAULT_COUNT_LSB 0u
 #define DZH_PCS_RX_FAULT_COUNT_MASK 0x0000000fu
+/* Columns without a fault sequence that clear the fault, and the largest gap between counted
+   sequences (128). */
 #define DZH_PCS_RX_FAULT_WINDOW_LSB 8u
 #define DZH_PCS_RX_FAULT_WINDOW_MASK 0x0000ff00u
+/* Link state as seen on core_clk. */
 #define DZH_PCS_RX_STATUS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0014u)
 #define DZH_PCS_RX_STATUS_RESET 0x00000000u
+/* Block lock. */
 #define DZH_PCS_RX_STATUS_BLOCK_LOCK_LSB 0u
 #define DZH_PCS_RX_STATUS_BLOCK_LOCK_MASK 0x00000001u
+/* High bit error ratio. */
 #define DZH_PCS_RX_STATUS_HI_BER_LSB 1u
 #define DZH_PCS_RX_STATUS_HI_BER_MASK 0x00000002u
+/* Local fault sequences received, or no block lock, or hi-BER. */
 #define DZH_PCS_RX_STATUS_LOCAL_FAULT_LSB 2u
 #define DZH_PCS_RX_STATUS_LOCAL_FAULT_MASK 0x00000004u
+/* Remote fault sequences received. */
 #define DZH_PCS_RX_STATUS_REMOTE_FAULT_LSB 3u
 #define DZH_PCS_RX_STATUS_REMOTE_FAULT_MASK 0x00000008u
+/* BLOCK_LOCK without HI_BER, LOCAL_FAULT, REMOTE_FAULT or IN_RESET. */
 #define DZH_PCS_RX_STATUS_LINK_UP_LSB 4u
 #define DZH_PCS_RX_STATUS_LINK_UP_MASK 0x00000010u
+/* The RX path of the port is in reset or flushing its FIFO. */
 #define DZH_PCS_RX_STATUS_IN_RESET_LSB 5u
 #define DZH_PCS_RX_STATUS_IN_RESET_MASK 0x00000020u
+/* Blocks with an invalid sync header or block type received while in lock. */
 #define DZH_PCS_RX_ERRORED_BLOCKS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0020u)
 #define DZH_PCS_RX_ERRORED_BLOCKS_RESET 0x00000000u
+/* RX words not written to the FIFO because they held only idle above the high mark or the FIFO
+   was full. */
 #define DZH_PCS_RX_FIFO_DELETED(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0024u)
 #define DZH_PCS_RX_FIFO_DELETED_RESET 0x00000000u
+/* Core cycles inside a frame in which the FIFO had nothing to read. */
 #define DZH_PCS_RX_FIFO_EMPTY(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0028u)
 #define DZH_PCS_RX_FIFO_EMPTY_RESET 0x00000000u
+/* Falls of block lock that were not caused by a reset or a rate change. */
 #define DZH_PCS_RX_LOCK_LOSSES(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x002cu)
 #define DZH_PCS_RX_LOCK_LOSSES_RESET 0x00000000u
 
+/* Port state. */
 #define DZH_PCS_TX_STATUS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00a0u)
 #define DZH_PCS_TX_STATUS_RESET 0x00000000u
+/* Port rate taken from the last write to the CTRL register of the RX PCS of the port. The small
+   build keeps the value and sends at 10G. */
 #define DZH_PCS_TX_STATUS_RATE_LSB 0u
 #define DZH_PCS_TX_STATUS_RATE_MASK 0x00000001u
+/* RS-FEC mode taken from the last write to the CTRL register of the RX PCS of the port.
+   Codewords are sent only while RATE is also set, and the small build keeps the value and sends
+   without FEC. */
 #define DZH_PCS_TX_STATUS_FEC_LSB 1u
 #define DZH_PCS_TX_STATUS_FEC_MASK 0x00000002u
+/* Frames whose start block was committed. */
 #define DZH_PCS_TX_FRAMES(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00a4u)
 #define DZH_PCS_TX_FRAMES_RESET 0x00000000u
+/* Frames whose last FCS block was replaced by an error block. */
 #define DZH_PCS_TX_ABORTS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00a8u)
 #define DZH_PCS_TX_ABORTS_RESET 0x00000000u
+/* Error blocks loaded because the block queue was empty inside a frame. */
 #define DZH_PCS_TX_UNDERRUNS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00acu)
 #define DZH_PCS_TX_UNDERRUNS_RESET 0x00000000u
+/* RS-FEC codewords whose last word was sent. */
 #define DZH_PCS_TX_FEC_CODEWORDS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00b0u)
 #define DZH_PCS_TX_FEC_CODEWORDS_RESET 0x00000000u
+/* RS-FEC codewords sent with the codeword marker. */
 #define DZH_PCS_TX_FEC_MARKERS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x00b4u)
 #define DZH_PCS_TX_FEC_MARKERS_RESET 0x00000000u
 
+/* Risk gate control. */
 #define DZH_RISK_CTRL 0x0180u
 #define DZH_RISK_CTRL_RESET 0x00000000u
+/* Global kill. Every decision is rejected while it is set. */
 #define DZH_RISK_CTRL_KILL_LSB 0u
 #define DZH_RISK_CTRL_KILL_MASK 0x00000001u
+/* Risk gate state. */
 #define DZH_RISK_STATUS 0x0184u
 #define DZH_RISK_STATUS_RESET 0x00000000u
+/* The state sweep after reset has ended. */
 #define DZH_RISK_STATUS_INIT_DONE_LSB 0u
 #define DZH_RISK_STATUS_INIT_DONE_MASK 0x00000001u
+/* Orders the order log can still take. */
 #define DZH_RISK_STATUS_LOG_ROOM_LSB 8u
 #define DZH_RISK_STATUS_LOG_ROOM_MASK 0x00001f00u
+/* Counter clear. */
 #define DZH_RISK_CLEAR 0x0188u
 #define DZH_RISK_CLEAR_RESET 0x00000000u
+/* Writing one clears every counter of this block. */
 #define DZH_RISK_CLEAR_COUNTERS_LSB 0u
 #define DZH_RISK_CLEAR_COUNTERS_MASK 0x00000001u
+/* Order id the next accepted order will carry. */
 #define DZH_RISK_ORDER_ID 0x018cu
 #define DZH_RISK_ORDER_ID_RESET 0x00000000u
+/* Orders accepted. */
 #define DZH_RISK_ACCEPTED 0x0190u
 #define DZH_RISK_ACCEPTED_RESET 0x00000000u
+/* Host frame reservations granted. */
 #define DZH_RISK_GRANTED 0x0194u
 #define DZH_RISK_GRANTED_RESET 0x00000000u
+/* Host frame reservations refused. */
 #define DZH_RISK_REFUSED 0x0198u
 #define DZH_RISK_REFUSED_RESET 0x00000000u
+/* Sessions whose host frames are held after a refusal. */
 #define DZH_RISK_HOST_HOLD 0x019cu
 #define DZH_RISK_HOST_HOLD_RESET 0x00000000u
+/* A set bit refuses every host frame of that session. */
 #define DZH_RISK_HOST_HOLD_SESSIONS_LSB 0u
 #define DZH_RISK_HOST_HOLD_SESSIONS_MASK 0x000000ffu
+/* Decisions of session 0 rejected. */
 #define DZH_RISK_SESSION_REJECTS0 0x01a0u
 #define DZH_RISK_SESSION_REJECTS0_RESET 0x00000000u
+/* Decisions of session 1 rejected. */
 #define DZH_RISK_SESSION_REJECTS1 0x01a4u
 #define DZH_RISK_SESSION_REJECTS1_RESET 0x00000000u
+/* Decisions of session 2 rejected. */
 #define DZH_RISK_SESSION_REJECTS2 0x01a8u
 #define DZH_RISK_SESSION_REJECTS2_RESET 0x00000000u
+/* Decisions of session 3 rejected. */
 #define DZH_RISK_SESSION_REJECTS3 0x01acu
 #define DZH_RISK_SESSION_REJECTS3_RESET 0x00000000u
+/* Decisions of session 4 rejected. */
 #define DZH_RISK_SESSION_REJECTS4 0x01b0u
 #define DZH_RISK_SESSION_REJECTS4_RESET 0x00000000u
+/* Decisions of session 5 rejected. */
 #define DZH_RISK_SESSION_REJECTS5 0x01b4u
 #define DZH_RISK_SESSION_REJECTS5_RESET 0x00000000u
+/* Decisions of session 6 rejected. */
 #define DZH_RISK_SESSION_REJECTS6 0x01b8u
 #define DZH_RISK_SESSION_REJECTS6_RESET 0x00000000u
+/* Decisions of session 7 rejected. */
 #define DZH_RISK_SESSION_REJECTS7 0x01bcu
 #define DZH_RISK_SESSION_REJECTS7_RESET 0x00000000u
+/* Release of held sessions. */
 #define DZH_RISK_HOST_RELEASE 0x01c0u
 #define DZH_RISK_HOST_RELEASE_RESET 0x00000000u
+/* Writing one to a bit releases the hold of that session. */
 #define DZH_RISK_HOST_RELEASE_SESSIONS_LSB 0u
 #define DZH_RISK_HOST_RELEASE_SESSIONS_MASK 0x000000ffu
+/* Decisions rejected with reason 1. */
 #define DZH_RISK_REJECTS_QTY 0x01c4u
 #define DZH_RISK_REJECTS_QTY_RESET 0x00000000u
+/* Decisions rejected with reason 2. */
 #define DZH_RISK_REJECTS_LONG 0x01c8u
 #define DZH_RISK_REJECTS_LONG_RESET 0x00000000u
+/* Decisions rejected with reason 3. */
 #define DZH_RISK_REJECTS_SHORT 0x01ccu
 #define DZH_RISK_REJECTS_SHORT_RESET 0x00000000u
+/* Decisions rejected with reason 4. */
 #define DZH_RISK_REJECTS_NOTIONAL 0x01d0u
 #define DZH_RISK_REJECTS_NOTIONAL_RESET 0x00000000u
+/* Decisions rejected with reason 5. */
 #define DZH_RISK_REJECTS_COLLAR 0x01d4u
 #define DZH_RISK_REJECTS_COLLAR_RESET 0x00000000u
+/* Decisions rejected with reason 6. */
 #define DZH_RISK_REJECTS_TOKENS 0x01d8u
 #define DZH_RISK_REJECTS_TOKENS_RESET 0x00000000u
+/* Decisions rejected with reason 7. */
 #define DZH_RISK_REJECTS_WINDOW 0x01dcu
 #define DZH_RISK_REJECTS_WINDOW_RESET 0x00000000u
+/* Decisions rejected with reason 8. */
 #define DZH_RISK_REJECTS_QUEUE 0x01e0u
 #define DZH_RISK_REJECTS_QUEUE_RESET 0x00000000u
+/* Decisions rejected with reason 9. */
 #define DZH_RISK_REJECTS_LOG 0x01e4u
 #define DZH_RISK_REJECTS_LOG_RESET 0x00000000u
+/* Decisions rejected with reason 10. */
 #define DZH_RISK_REJECTS_GLOBAL_KILL 0x01e8u
 #define DZH_RISK_REJECTS_GLOBAL_KILL_RESET 0x00000000u
+/* Decisions rejected with reason 11. */
 #define DZH_RISK_REJECTS_SESSION_KILL 0x01ecu
 #define DZH_RISK_REJECTS_SESSION_KILL_RESET 0x00000000u
+/* Decisions rejected with reason 12. */
 #define DZH_RISK_REJECTS_LINK 0x01f0u
 #define DZH_RISK_REJECTS_LINK_RESET 0x00000000u
+/* Decisions rejected with reason 13. */
 #define DZH_RISK_REJECTS_SESSION_DOWN 0x01f4u
 #define DZH_RISK_REJECTS_SESSION_DOWN_RESET 0x00000000u
+/* Decisions rejected with reason 14. */
 #define DZH_RISK_REJECTS_SESSION_OFF 0x01f8u
 #define DZH_RISK_REJECTS_SESSION_OFF_RESET 0x00000000u
+/* Decisions rejected with reason 15. */
 #define DZH_RISK_REJECTS_NO_STATE 0x01fcu
 #define DZH_RISK_REJECTS_NO_STATE_RESET 0x00000000u
 
+/* Rule unit state. */
 #define DZH_TRIG_STATUS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x00c0u)
 #define DZH_TRIG_STATUS_RESET 0x00000000u
+/* The rule table sweep after reset has ended. */
 #define DZH_TRIG_STATUS_INIT_DONE_LSB 0u
 #define DZH_TRIG_STATUS_INIT_DONE_MASK 0x00000001u
+/* Decisions issued. */
 #define DZH_TRIG_DECISIONS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x00c4u)
 #define DZH_TRIG_DECISIONS_RESET 0x00000000u
+/* Rules that applied but read a field the message did not deliver. */
 #define DZH_TRIG_MISSING(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x00c8u)
 #define DZH_TRIG_MISSING_RESET 0x00000000u
 
+/* Time in nanoseconds bits 31:0. A read captures bits 63:32 and the fraction for the next reads
+   of TIME_HI and TIME_FRAC. */
 #define DZH_TS_TIME_LO 0x0100u
 #define DZH_TS_TIME_LO_RESET 0x00000000u
+/* Time in nanoseconds bits 63:32 as captured by the last read of TIME_LO. */
 #define DZH_TS_TIME_HI 0x0104u
 #define DZH_TS_TIME_HI_RESET 0x00000000u
+/* Fraction of a nanosecond in units of 2^-32 ns as captured by the last read of TIME_LO. */
 #define DZH_TS_TIME_FRAC 0x0108u
 #define DZH_TS_TIME_FRAC_RESET 0x00000000u
+/* Whole nanoseconds added every cycle. */
 #define DZH_TS_INCR_NS 0x010cu
 #define DZH_TS_INCR_NS_RESET 0x00000003u
+/* Nanoseconds. */
 #define DZH_TS_INCR_NS_NS_LSB 0u
 #define DZH_TS_INCR_NS_NS_MASK 0x000000ffu
+/* Fraction added every cycle in units of 2^-32 ns. The reset value matches a 322.265625 MHz
+   clock. */
 #define DZH_TS_INCR_FRAC 0x0110u
 #define DZH_TS_INCR_FRAC_RESET 0x1a6031a6u
+/* Staged time or offset bits 31:0. */
 #define DZH_TS_LOAD_LO 0x0114u
 #define DZH_TS_LOAD_LO_RESET 0x00000000u
+/* Staged time or offset bits 63:32. */
 #define DZH_TS_LOAD_HI 0x0118u
 #define DZH_TS_LOAD_HI_RESET 0x00000000u
+/* Staged fraction, used by SET only. */
 #define DZH_TS_LOAD_FRAC 0x011cu
 #define DZH_TS_LOAD_FRAC_RESET 0x00000000u
+/* Applies the staged value in one cycle. */
 #define DZH_TS_CMD 0x0120u
 #define DZH_TS_CMD_RESET 0x00000000u
+/* Load LOAD_HI, LOAD_LO and LOAD_FRAC as the time. */
 #define DZH_TS_CMD_SET_LSB 0u
 #define DZH_TS_CMD_SET_MASK 0x00000001u
+/* Add LOAD_HI and LOAD_LO as a signed 64-bit offset in nanoseconds. The fraction is kept. SET
+   wins when both bits are written. */
 #define DZH_TS_CMD_ADJUST_LSB 1u
 #define DZH_TS_CMD_ADJUST_MASK 0x00000002u
+/* Signed correction in nanoseconds added to every RX timestamp. */
 #define DZH_TS_RX_CORR 0x0124u
 #define DZH_TS_RX_CORR_RESET 0x00000000u
 
-#define DZH_VERDICT_GOOD 0u
-#define DZH_VERDICT_FCS 1u
-#define DZH_VERDICT_RUNT 2u
-#define DZH_VERDICT_OVERSIZE 3u
-#define DZH_VERDICT_PREAMBLE 4u
-#define DZH_VERDICT_ERROR 5u
+/* Reasons of frame verdicts, given by the RX MAC and carried with slow-path frames and verdict
+   broadcasts. Each reason but CANCEL has its counter in the RX MAC block, and CANCELLED of the
+   RS-FEC block counts CANCEL. */
+#define DZH_VERDICT_GOOD 0u /* The frame passed every check. */
+#define DZH_VERDICT_FCS 1u /* The FCS does not match. */
+#define DZH_VERDICT_RUNT 2u /* Shorter than 64 bytes. */
+#define DZH_VERDICT_OVERSIZE 3u /* Longer than MAX_LEN plus four bytes per VLAN tag. */
+#define DZH_VERDICT_PREAMBLE 4u /* The preamble or SFD is wrong or short. */
+#define DZH_VERDICT_ERROR 5u /* An error character or an invalid block inside the frame. */
+/* The frame was cut by lock loss, rx_rst, a mode change or a FIFO overflow. */
 #define DZH_VERDICT_CUT 6u
+/* The frame passed its own checks on an RS-FEC port but touched a codeword with a nonzero
+   syndrome, given as the verdict or by a settle event with cancel. */
 #define DZH_VERDICT_CANCEL 7u
 
+/* Reasons of reject records, of reservation answers and of FEV_HOST_REFUSED events. The
+   conditions are given under Checks and Host frame reservations in the risk gate part. Reject
+   counters count decisions only. */
+/* No reason. A granted reservation, and a session host frame that ord discards when stored. */
 #define DZH_REJ_NONE 0u
-#define DZH_REJ_QTY 1u
-#define DZH_REJ_LONG 2u
-#define DZH_REJ_SHORT 3u
-#define DZH_REJ_NOTIONAL 4u
-#define DZH_REJ_COLLAR 5u
-#define DZH_REJ_TOKENS 6u
-#define DZH_REJ_WINDOW 7u
-#define DZH_REJ_QUEUE 8u
-#define DZH_REJ_LOG 9u
-#define DZH_REJ_GLOBAL_KILL 10u
-#define DZH_REJ_SESSION_KILL 11u
-#define DZH_REJ_LINK 12u
-#define DZH_REJ_SESSION_DOWN 13u
-#define DZH_REJ_SESSION_OFF 14u
-#define DZH_REJ_NO_STATE 15u
+#define DZH_REJ_QTY 1u /* qty is zero or greater than MAX_QTY. */
+#define DZH_REJ_LONG 2u /* A buy would take the position above MAX_LONG. */
+#define DZH_REJ_SHORT 3u /* A sell would take the position below -MAX_SHORT. */
+#define DZH_REJ_NOTIONAL 4u /* The open notional would exceed MAX_NOTIONAL. */
+#define DZH_REJ_COLLAR 5u /* The price is outside the collar around the reference price. */
+#define DZH_REJ_TOKENS 6u /* The session has no token. */
+#define DZH_REJ_WINDOW 7u /* The order or host frame does not fit the peer window. */
+#define DZH_REJ_QUEUE 8u /* The session's order queue has no room. */
+#define DZH_REJ_LOG 9u /* The order log has no room. */
+#define DZH_REJ_GLOBAL_KILL 10u /* RISK_CTRL.KILL is set. */
+#define DZH_REJ_SESSION_KILL 11u /* The session's kill bit is set. */
+#define DZH_REJ_LINK 12u /* The session's order port is down. */
+#define DZH_REJ_SESSION_DOWN 13u /* The session is down. */
+#define DZH_REJ_SESSION_OFF 14u /* The session is not enabled or not in the build. */
+#define DZH_REJ_NO_STATE 15u /* The decision has no usable prefetch entry. */
+/* A session host frame names another order port than its session's. */
 #define DZH_REJ_WRONG_PORT 16u
 
 #endif

@@ -92,9 +92,12 @@ Clocks and resets
 Only the front of dzh_pcs_rx runs on ``rx_clk[p]``: input register, gearbox, lock, descrambler,
 decoder, BER and fault monitors and the FIFO write side. Each domain has its own synchronous reset.
 Every signal that crosses a domain uses ``dzh_sync_bits`` (independent bits, Gray-coded pointers
-and slow levels) or ``dzh_sync_pulse`` (a toggle that carries single pulses), including the reset
-state of the other domain. A reset of one domain alone is specified in the interface
-specification.
+and slow levels), including the reset state of the other domain. A reset of one domain alone is
+specified in the interface specification.
+
+The library also holds ``dzh_sync_pulse``, which carries single pulses as a toggle. It is in both
+file lists, but neither build instantiates it. A reset of its source or destination alone can
+leave the two toggles unequal, and the destination then gives one extra pulse.
 
 RX path
 -------

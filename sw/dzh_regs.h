@@ -224,7 +224,7 @@
    in TBL_STATUS.DROPPED. */
 #define DZH_HOST_TBL_CMD 0x0060u
 #define DZH_HOST_TBL_CMD_RESET 0x00000000u
-/* Table identifier. */
+/* Table identifier (table_id codes). */
 #define DZH_HOST_TBL_CMD_TABLE_LSB 0u
 #define DZH_HOST_TBL_CMD_TABLE_MASK 0x0000003fu
 /* One for a write and zero for a read. */
@@ -709,6 +709,33 @@
 #define DZH_TS_RX_CORR 0x0124u
 #define DZH_TS_RX_CORR_RESET 0x00000000u
 
+/* Values of TBL_CMD.TABLE, with the unit that owns each table. The index of each table is given
+   under Table engine in the host part. No unit acknowledges the other values. */
+#define DZH_TBL_FILTER 1u /* Multicast filter entries. */
+#define DZH_TBL_MSG_TYPE 2u /* Message types of the decoder. */
+#define DZH_TBL_FIELD_DESC 3u /* Field descriptors of the decoder. */
+#define DZH_TBL_HASH0 4u /* Buckets of hash sub-table 0. */
+#define DZH_TBL_HASH1 5u /* Buckets of hash sub-table 1. */
+#define DZH_TBL_BOOK_STATE 6u /* Book state of an instrument. */
+#define DZH_TBL_RULE 7u /* Rules. */
+#define DZH_TBL_LIMIT 8u /* Limit profiles. */
+#define DZH_TBL_RISK_INSTR 9u /* Risk state of an instrument. */
+#define DZH_TBL_RISK_SESSION 10u /* Risk configuration and tokens of a session. */
+#define DZH_TBL_RISK_ADJUST 11u /* Instrument and session adjustments, written only. */
+#define DZH_TBL_SESSION 12u /* Session configuration and TCP state. */
+#define DZH_TBL_TEMPLATE 13u /* Rows of the shadow template. */
+#define DZH_TBL_TEMPLATE_FMT 14u /* Format of the shadow template. */
+
+/* Kinds of feed event records. The range events come from dzh_feed (Feed events in the feed
+   part) and the session events from dzh_ord (Events in the order part). */
+#define DZH_FEV_GAP 1u /* A range of sequence numbers that neither line delivered. */
+/* The shown messages of an accepted packet whose verdict was bad or cancelled. */
+#define DZH_FEV_TAINTED 2u
+#define DZH_FEV_MALFORMED 3u /* A range ended by a malformed or missing message. */
+#define DZH_FEV_SESSION_DOWN 4u /* A session went down on RST or FIN. */
+#define DZH_FEV_OVERFLOW 5u /* Never written. */
+#define DZH_FEV_HOST_REFUSED 6u /* A session host frame was refused or discarded. */
+
 /* Reasons of frame verdicts, given by the RX MAC and carried with slow-path frames and verdict
    broadcasts. Each reason but CANCEL has its counter in the RX MAC block, and CANCELLED of the
    RS-FEC block counts CANCEL. */
@@ -723,6 +750,11 @@
 /* The frame passed its own checks on an RS-FEC port but touched a codeword with a nonzero
    syndrome, given as the verdict or by a settle event with cancel. */
 #define DZH_VERDICT_CANCEL 7u
+
+/* Status of an order in its order log status record, as given under Order log in the order part. */
+#define DZH_TXS_SENT 0u /* The frame was sent whole and its trigger state is VSTATE_GOOD. */
+#define DZH_TXS_ABORTED 1u /* The frame was aborted or the order was dropped from its queue. */
+#define DZH_TXS_UNCONFIRMED 2u /* The frame was sent whole and its trigger state is VSTATE_BAD. */
 
 /* Reasons of reject records, of reservation answers and of FEV_HOST_REFUSED events. The
    conditions are given under Checks and Host frame reservations in the risk gate part. Reject

@@ -158,7 +158,7 @@ whole state before the write or the whole written state with the updates of late
 no update that began before the write can undo it.
 
 Table access bound
-
+^^^^^^^^^^^^^^^^^^
 
 A bucket, state or rule request that has waited HOST_PATIENCE = 16 cycles for its slot holds
 ``msg.stall`` high until it is served. The book watches the rule requests of its venue for this,

@@ -98,7 +98,74 @@ Table engine
 ^^^^^^^^^^^^
 
 The table engine moves one 256-bit entry per command between the staging registers TBL_DATA0 to
-TBL_DATA7 (TBL_DATA0 holds bits 31:0) and a table in the unit that owns it.
+TBL_DATA7 (TBL_DATA0 holds bits 31:0) and a table in the unit that owns it. TBL_CMD.TABLE selects
+the table and INDEX the entry, as below. The entry format of each table is given in the part of
+its owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 15 50
+
+   * - TABLE
+     - Table
+     - Owner
+     - Index
+   * - 1
+     - TBL_FILTER
+     - dzh_parse
+     - port x 16 + entry
+   * - 2
+     - TBL_MSG_TYPE
+     - dzh_feed
+     - venue x 32 + type
+   * - 3
+     - TBL_FIELD_DESC
+     - dzh_feed
+     - venue x 256 + type x 8 + descriptor
+   * - 4
+     - TBL_HASH0
+     - dzh_book
+     - venue x 16384 + bucket
+   * - 5
+     - TBL_HASH1
+     - dzh_book
+     - venue x 16384 + bucket
+   * - 6
+     - TBL_BOOK_STATE
+     - dzh_book
+     - venue x 16384 + instrument
+   * - 7
+     - TBL_RULE
+     - dzh_trig
+     - venue x 16384 + rule
+   * - 8
+     - TBL_LIMIT
+     - dzh_risk
+     - venue x 256 + profile
+   * - 9
+     - TBL_RISK_INSTR
+     - dzh_risk
+     - venue x 16384 + instrument
+   * - 10
+     - TBL_RISK_SESSION
+     - dzh_risk
+     - session
+   * - 11
+     - TBL_RISK_ADJUST
+     - dzh_risk
+     - venue x 16384 + instrument, or 32768 + session
+   * - 12
+     - TBL_SESSION
+     - dzh_ord
+     - session
+   * - 13
+     - TBL_TEMPLATE
+     - dzh_ord
+     - session x 4 + row
+   * - 14
+     - TBL_TEMPLATE_FMT
+     - dzh_ord
+     - session
 
 To write an entry the host writes the eight staging registers and then TBL_CMD with WRITE = 1,
 TABLE and INDEX. To read an entry it writes TBL_CMD with WRITE = 0, polls TBL_STATUS until BUSY
@@ -118,6 +185,14 @@ is set, TIMEOUTS counts the event, the staging registers keep their contents and
 ERROR is cleared by the next accepted command. Acks that arrive while the engine is idle are
 ignored. Every target must acknowledge well within the timeout, because an ack that arrives after
 the engine has given up on its request is taken as the ack of the next command.
+
+A request with a TABLE value outside 1 to 14, or whose index names a port, venue or session that
+the build does not have (for example TBL_FILTER index 96, TBL_HASH0 index 32,768 or TBL_SESSION
+index 8), is acknowledged by no unit. It therefore ends with ERROR, counts in TIMEOUTS and changes
+nothing. An index beyond the build inside a port or venue that the build has is acknowledged, as
+the part of its table states. dzh_risk acknowledges every request of its tables, ignores the index
+bits that its tables do not name, and gives no effect to a venue, session or instrument that the
+build does not have (Risk gate, Tables).
 
 A TBL_CMD write while BUSY is set is ignored and counted in DROPPED. A staging register write
 while BUSY is set is accepted but is not sent, because wdata was taken in the request cycle. For
@@ -265,7 +340,8 @@ ones and tlast on the second.
      - Field
    * - 0
      - 3:0
-     - kind (dzh_feed_event_e)
+     - kind (dzh_feed_event_e), FEV_GAP (1), FEV_TAINTED (2), FEV_MALFORMED (3),
+       FEV_SESSION_DOWN (4) or FEV_HOST_REFUSED (6)
    * - 0
      - 8
      - venue
@@ -287,9 +363,9 @@ when both are ranges of the same kind (FEV_GAP, FEV_TAINTED or FEV_MALFORMED), v
 and the event's first_seq equals the record's first_seq plus its count. The record's count then
 grows by the event's count and saturates at 2^32 - 1. Other events are kept while the RAM has a
 free place and lost otherwise. EVT_RECORDS counts the records written, EVT_MERGED the events
-merged and EVT_LOST the events lost. No FEV_OVERFLOW record is written. With m_axis_event stalled
-from empty and one venue sending adjacent gaps, 14 records are written and every later gap is
-merged.
+merged and EVT_LOST the events lost. No FEV_OVERFLOW record (kind 5) is written. With
+m_axis_event stalled from empty and one venue sending adjacent gaps, 14 records are written and
+every later gap is merged.
 
 Slow path
 ^^^^^^^^^

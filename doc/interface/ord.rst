@@ -480,9 +480,10 @@ configuration with the current TCP state in place of the initial values.
    * - 0
      - ENABLE
      - Session in use.
-   * - 3:1
+   * - 1
      - PORT
-     - Order port index o (port NUM_FEED_PORTS + o).
+     - Order port index o (port NUM_FEED_PORTS + o), 0 or 1. Bits 3:2 are ignored and read as
+       zero.
    * - 7:4
      - WSCALE
      - Peer window scale. The peer window is the received window shifted left by WSCALE.
@@ -535,7 +536,8 @@ the segment's source and destination addresses and ports. On a match:
 * With ACK set, an acknowledgement number a with 0 < a - SND_UNA <= SND_NXT - SND_UNA (modulo
   2^32) becomes SND_UNA, and the peer window becomes the segment window shifted left by WSCALE.
   Other acknowledgement numbers leave both unchanged.
-* With RST or FIN set, the session is marked down and a FEV_SESSION_DOWN event is sent.
+* With RST or FIN set, the session is marked down, and a FEV_SESSION_DOWN event is sent if it
+  was up.
 
 The segment updates the state three cycles after its verdict, or after rxinfo.tcp when the
 verdict came first. A verdict is shown one cycle before the frame's last beat, so when the window
@@ -754,7 +756,7 @@ order start never waits for the log.
      - Line port number, as in the copy record
    * - 0
      - 17:16
-     - status (dzh_tx_status_e)
+     - status (dzh_tx_status_e), TXS_SENT (0), TXS_ABORTED (1) or TXS_UNCONFIRMED (2)
    * - 0
      - 63:32
      - order_id

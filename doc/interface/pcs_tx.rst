@@ -293,11 +293,11 @@ Reset
 
 While ``core_rst`` is asserted, ``tx_word`` carries the fixed pattern 0x00FF00FF repeated over the
 word, with which a receiver cannot gain block lock, and ``ready``, ``fcs_waiting`` and the commit
-pulses are low. The pattern is still on ``tx_word`` in the first cycle after reset, and the word of
-the second cycle starts a block. The first beat can be taken in the first cycle after reset. A
-frame in progress when ``core_rst`` is asserted is lost, and the receiver at the far end loses
-block lock. The counters, the rate and FEC copies and the deficit idle count are cleared, so the
-port returns to 10G without FEC.
+pulses are low. With edge R as defined under Host interface, Reset, the word launched at the edge
+before edge R still carries the pattern, and the word launched at edge R starts a block. A beat
+offered in the cycle before edge R is taken at edge R. A frame in progress when ``core_rst`` is
+asserted is lost, and the receiver at the far end loses block lock. The counters, the rate and
+FEC copies and the deficit idle count are cleared, so the port returns to 10G without FEC.
 
 Registers
 ^^^^^^^^^

@@ -292,7 +292,9 @@ Tables
 ^^^^^^
 
 Every entry is little-endian in the 256-bit table word. Unlisted bits are ignored on write and
-read as zero. An access to a venue, session or instrument that the build does not have is
+read as zero. Index bits other than those named below are ignored (bits 15:9 of ``TBL_LIMIT``, bit
+15 of ``TBL_RISK_INSTR``, bits 15:3 of ``TBL_RISK_SESSION`` and bits 14:3 of a session
+adjustment). An access to a venue, session or instrument that the build does not have is
 acknowledged without effect and reads as zero.
 
 ``TBL_LIMIT`` (index bit 8 venue, bits 7:0 profile). A profile of zeros rejects every order.

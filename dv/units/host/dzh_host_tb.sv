@@ -699,6 +699,7 @@ module dzh_host_tb;
       "event": test_event();
       "slow": test_slow();
       "slow_settle": test_slow_settle();
+      "slow_same_cycle": test_slow_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);

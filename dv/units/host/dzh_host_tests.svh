@@ -924,7 +924,6 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
   bit              opened;
   int unsigned     previous_at;
   logic [TS_W-1:0] frame_stamps[$];
-  int unsigned     next_frame;
   dzh_settle_t     settles     [$];
   int unsigned     waiting_sent[$];
   int unsigned     waiting_at  [$];
@@ -1060,9 +1059,16 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
     end
   end
 
-  // marks in the cycle before each first beat, or in cycles of their own when that one is taken
-  // or when marks of frames that never reach the host must come first
-  next_frame = 0;
+  slow_queue(port, beats, verdicts, settles, frame_stamps);
+endtask
+
+// Marks in the cycle before each first beat, or in cycles of their own when that one is taken
+// or when marks of frames that never reach the host must come first. The stamps are given in the
+// order of the first beats.
+task automatic slow_queue(input int port, input dzh_frame_beat_t beats[$],
+                          input dzh_verdict_t verdicts[$], input dzh_settle_t settles[$],
+                          input logic [TS_W-1:0] frame_stamps[$]);
+  int unsigned next_frame = 0;
   foreach (beats[i]) begin
     if (beats[i].valid && beats[i].first) begin
       int unsigned slot = beats[i].frame_id % SLOW_STAMP_SLOTS;
@@ -1081,7 +1087,7 @@ task automatic slow_build(input int port, input int unsigned frames, input int u
         slow_marks[port].push_back(1'b0);
         slow_stamps[port].push_back('0);
       end
-      slow_marks[port][$] = 1'b1;
+      slow_marks[port][$]  = 1'b1;
       slow_stamps[port][$] = frame_stamps[next_frame++];
       slow_mark_count[port]++;
     end
@@ -1290,6 +1296,273 @@ task automatic test_slow_settle();
   end
   $display("slow frames sent %0d, dropped %0d, settle events %0d good and %0d cancelled",
            model_slow_frames, model_slow_dropped, slow_settle_count[0], slow_settle_count[1]);
+endtask
+
+// Directed cases of a verdict or a settle event in the cycles around the load of a frame's record.
+// A case holds a leader frame with a final verdict, the subject frame of one to three beats and a
+// follower frame of one beat. The subject's verdict comes from two cycles before its last beat to
+// four cycles after it. A waiting subject is settled one to four cycles after its verdict, and a
+// subject with a final verdict lies inside the range of the settle event of a waiting follower,
+// as does the leader in every case.
+typedef enum int unsigned {
+  CASE_GOOD,
+  CASE_BAD,
+  CASE_SETTLED,
+  CASE_CANCELLED
+} slow_case_e;
+
+// a case takes at least as long as the host needs to send its frames
+localparam int SLOW_CASE_CYCLES = 20;
+
+typedef struct {
+  int unsigned beats;
+  int          offset;
+  slow_case_e  kind;
+  int unsigned delay;
+} slow_case_t;
+
+// subject kinds by frame id, and how often each case was met at the port
+slow_case_e  slow_case_kind       [NUM_PORTS] [logic [FRAME_ID_W-1:0]];
+bit          slow_case_waits      [NUM_PORTS] [logic [FRAME_ID_W-1:0]];
+int unsigned slow_reach_verdict   [        4];
+int unsigned slow_reach_settle    [        2];
+int unsigned slow_reach_final = 0;
+int unsigned slow_reach_ready = 0;
+int unsigned slow_reach_read = 0;
+
+// The load cycle of a record is taken from the port itself, only to count the cases met. The
+// verdicts the frames must carry come from the case alone.
+for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slow_reach
+  always @(negedge clk) begin
+    logic [FRAME_ID_W-1:0] id;
+    dzh_settle_t settle;
+    bit case_frame;
+    id = u_dut.u_slow.g_port[p].u_port.new_frame.frame_id;
+    settle = u_dut.u_slow.g_port[p].u_port.in_settle;
+    case_frame = slow_case_kind[p].exists(id);
+    if (!rst && u_dut.u_slow.g_port[p].u_port.frame_end &&
+        u_dut.u_slow.g_port[p].u_port.frame_keep && case_frame) begin
+      if (u_dut.u_slow.g_port[p].u_port.in_verdict &&
+          u_dut.u_slow.g_port[p].u_port.in_verdict_id == id) begin
+        slow_reach_verdict[slow_case_kind[p][id]]++;
+      end
+      if (settle_covers(settle, PORT_W'(p), id)) begin
+        if (slow_case_waits[p].exists(id)) begin
+          slow_reach_settle[settle.cancel]++;
+        end else begin
+          slow_reach_final++;
+        end
+      end
+    end
+    id = u_dut.u_slow.head_frame_id[p];
+    if (!rst && u_dut.u_slow.head_ready[p] && settle_covers(settle, PORT_W'(p), id)) begin
+      slow_reach_ready++;
+    end
+    if (!rst && u_dut.u_slow.head_done[p] && settle_covers(settle, PORT_W'(p), id)) begin
+      slow_reach_read++;
+    end
+  end
+end
+
+task automatic slow_case_frame(input int port, input int unsigned beats, input int unsigned at,
+                               inout dzh_frame_beat_t cycles[$], output slow_frame_t frame);
+  frame.bytes.delete();
+  frame.frame_id = slow_next_id[port]++;
+  frame.good = 1'b1;
+  frame.reason = VERDICT_GOOD;
+  frame.discard = 1'b0;
+  frame.stamp = {32'($urandom), 32'($urandom)};
+  for (int unsigned b = 0; b < beats; b++) begin
+    dzh_frame_beat_t beat;
+    int unsigned lane = $urandom_range(LANES - 1);
+    int unsigned count = $urandom_range(LANES - lane, 1);
+    if (b == beats - 1 && $urandom_range(7) == 0) count = 0;
+    beat = '0;
+    beat.valid = 1'b1;
+    beat.first = b == 0;
+    beat.last = b == beats - 1;
+    beat.frame_id = frame.frame_id;
+    beat.port = PORT_W'(port);
+    for (int l = 0; l < LANES; l++) beat.data[l] = 8'($urandom);
+    for (int unsigned k = 0; k < count; k++) begin
+      beat.keep[lane+k] = 1'b1;
+      frame.bytes.push_back(beat.data[lane+k]);
+    end
+    cycles[at+b] = beat;
+  end
+endtask
+
+function automatic dzh_verdict_t slow_case_verdict(input int port, input slow_frame_t frame,
+                                                   input bit waiting);
+  dzh_verdict_t verdict = '0;
+  verdict.valid = 1'b1;
+  verdict.good = frame.good;
+  verdict.reason = frame.reason;
+  verdict.port = PORT_W'(port);
+  verdict.frame_id = frame.frame_id;
+  verdict.length = OFS_W'(frame.bytes.size());
+  verdict.waiting = waiting;
+  return verdict;
+endfunction
+
+// a random final verdict
+function automatic void slow_case_final(inout slow_frame_t frame);
+  frame.good   = $urandom_range(1);
+  frame.reason = frame.good ? VERDICT_GOOD : dzh_verdict_e'($urandom_range(6, 1));
+endfunction
+
+task automatic slow_case(input int port, input slow_case_t test_case, input int unsigned tail);
+  dzh_frame_beat_t            beats            [$];
+  dzh_verdict_t               verdicts         [$];
+  dzh_settle_t                settles          [$];
+  logic            [TS_W-1:0] stamps           [$];
+  slow_frame_t                leader;
+  slow_frame_t                subject;
+  slow_frame_t                follower;
+  dzh_settle_t                settle;
+  bit                         subject_waits;
+  int                         subject_at;
+  int                         subject_last;
+  int                         follower_at;
+  int                         leader_verdict;
+  int                         subject_verdict;
+  int                         follower_verdict;
+  int                         settle_at;
+  int                         cycles;
+
+  subject_waits = test_case.kind == CASE_SETTLED || test_case.kind == CASE_CANCELLED;
+  subject_at = 5 + $urandom_range(2);
+  subject_last = subject_at + int'(test_case.beats) - 1;
+  follower_at = subject_last + 1 + $urandom_range(2);
+  subject_verdict = subject_last + test_case.offset;
+  leader_verdict = 4 + $urandom_range(1);
+  if (leader_verdict >= subject_verdict) leader_verdict = subject_verdict - 1;
+  follower_verdict = follower_at - 2 + $urandom_range(3);
+  if (follower_verdict <= subject_verdict) follower_verdict = subject_verdict + 1;
+  settle_at = (subject_waits ? subject_verdict : follower_verdict) + int'(test_case.delay);
+  cycles = SLOW_CASE_CYCLES;
+  if (follower_at >= cycles) cycles = follower_at + 1;
+  if (follower_verdict >= cycles) cycles = follower_verdict + 1;
+  if (settle_at >= cycles) cycles = settle_at + 1;
+  cycles += int'(tail);
+  repeat (cycles) begin
+    beats.push_back('0);
+    verdicts.push_back('0);
+    settles.push_back('0);
+  end
+
+  // frames, the leader one cycle before the subject's earliest start
+  slow_case_frame(port, 1, 4, beats, leader);
+  slow_case_frame(port, test_case.beats, subject_at, beats, subject);
+  slow_case_frame(port, 1, follower_at, beats, follower);
+  slow_case_final(leader);
+  if (test_case.kind == CASE_BAD) begin
+    subject.good   = 1'b0;
+    subject.reason = dzh_verdict_e'($urandom_range(6, 1));
+  end
+  if (subject_waits) slow_case_final(follower);
+  verdicts[leader_verdict] = slow_case_verdict(port, leader, 1'b0);
+  verdicts[subject_verdict] = slow_case_verdict(port, subject, subject_waits);
+  verdicts[follower_verdict] = slow_case_verdict(port, follower, !subject_waits);
+
+  // one settle event from the end of the last range through the waiting frame
+  settle = '0;
+  settle.valid = 1'b1;
+  settle.port = PORT_W'(port);
+  settle.cancel = subject_waits ? test_case.kind == CASE_CANCELLED : $urandom_range(1);
+  settle.first_id = slow_settle_seen[port] ? slow_settle_last[port] + 1'b1 : leader.frame_id;
+  settle.last_id = subject_waits ? subject.frame_id : follower.frame_id;
+  settles[settle_at] = settle;
+  slow_settle_seen[port] = 1'b1;
+  slow_settle_last[port] = settle.last_id;
+  slow_settle_count[settle.cancel]++;
+  if (settle.cancel) begin
+    if (subject_waits) begin
+      subject.good   = 1'b0;
+      subject.reason = VERDICT_CANCEL;
+    end else begin
+      follower.good   = 1'b0;
+      follower.reason = VERDICT_CANCEL;
+    end
+  end
+
+  slow_case_kind[port][subject.frame_id] = test_case.kind;
+  if (subject_waits) begin
+    slow_case_waits[port][subject.frame_id] = 1'b1;
+  end else begin
+    slow_case_waits[port][follower.frame_id] = 1'b1;
+  end
+  slow_sent[port].push_back(leader);
+  slow_sent[port].push_back(subject);
+  slow_sent[port].push_back(follower);
+  stamps = '{leader.stamp, subject.stamp, follower.stamp};
+  slow_queue(port, beats, verdicts, settles, stamps);
+endtask
+
+task automatic test_slow_same_cycle();
+  slow_case_t cases   [$];
+  slow_case_t order   [$];
+  bit         reached;
+
+  release_reset();
+  foreach (slow_settle_seen[p]) slow_settle_seen[p] = 1'b0;
+  slow_settle_count  = '{0, 0};
+  slow_reach_verdict = '{0, 0, 0, 0};
+  slow_reach_settle  = '{0, 0};
+
+  // ids follow the mark count, so no mark needs a cycle of its own
+  foreach (slow_next_id[p]) begin
+    slow_next_id[p] = (FRAME_ID_W'($urandom) & ~FRAME_ID_W'(SLOW_STAMP_SLOTS - 1)) |
+        FRAME_ID_W'(slow_mark_count[p] % SLOW_STAMP_SLOTS);
+  end
+
+  for (int unsigned beats = 1; beats <= 3; beats++) begin
+    for (int offset = -2; offset <= 4; offset++) begin
+      for (int kind = CASE_GOOD; kind <= CASE_CANCELLED; kind++) begin
+        for (int unsigned delay = 1; delay <= 4; delay++) begin
+          cases.push_back('{beats, offset, slow_case_e'(kind), delay});
+        end
+      end
+    end
+  end
+
+  // one port at a time, with the host always ready
+  u_slow_snk.ready_pct = 100;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    order = cases;
+    order.shuffle();
+    foreach (order[c]) slow_case(p, order[c], $urandom_range(8));
+    slow_drive();
+    slow_check(1'b1);
+  end
+
+  // every port at once, spaced so that the output keeps up and no frame is dropped
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    order = cases;
+    order.shuffle();
+    foreach (order[c]) begin
+      slow_case(p, order[c], SLOW_CASE_CYCLES * (NUM_PORTS - 1) + $urandom_range(8));
+    end
+  end
+  slow_drive();
+  slow_check(1'b1);
+
+  reg_check(HOST_SLOW_FRAMES, model_read(HOST_SLOW_FRAMES));
+  reg_check(HOST_SLOW_DROPPED, model_read(HOST_SLOW_DROPPED));
+  $display("slow frames sent %0d, dropped %0d", model_slow_frames, model_slow_dropped);
+  $display("verdict in the load cycle: %0d good, %0d bad, %0d waiting settled, %0d cancelled",
+           slow_reach_verdict[CASE_GOOD], slow_reach_verdict[CASE_BAD],
+           slow_reach_verdict[CASE_SETTLED], slow_reach_verdict[CASE_CANCELLED]);
+  $display("settle in the load cycle: %0d good, %0d cancelled, %0d over a final verdict",
+           slow_reach_settle[0], slow_reach_settle[1], slow_reach_final);
+  $display("settle over a head ready to send: %0d cycles, in the cycle it is sent: %0d",
+           slow_reach_ready, slow_reach_read);
+  reached = slow_reach_settle[0] != 0 && slow_reach_settle[1] != 0 && slow_reach_final != 0 &&
+      slow_reach_ready != 0 && slow_reach_read != 0;
+  foreach (slow_reach_verdict[k]) reached &= slow_reach_verdict[k] != 0;
+  if (!reached) begin
+    fail("a same-cycle case was never met");
+  end
 endtask
 
 // an access in the first cycle after reset, and a reset in mid-traffic

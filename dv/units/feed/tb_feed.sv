@@ -1359,7 +1359,10 @@ module tb_feed;
     STEP_LINK,
     STEP_DRAIN,
     STEP_NO_GAP,
-    STEP_VERDICT_DELAY
+    STEP_VERDICT_DELAY,
+    STEP_ONE_BEAT,
+    STEP_SETTLE,
+    STEP_SETTLE_ON_BEAT
   } step_e;
 
   typedef struct {
@@ -1385,6 +1388,8 @@ module tb_feed;
     step(STEP_EXPECT, line, p);
   endfunction
 
+  `include "feed_first_beat.svh"
+
   task automatic run_steps();
     foreach (steps[i]) begin
       case (steps[i].kind)
@@ -1396,6 +1401,11 @@ module tb_feed;
         STEP_LINK: set_link(steps[i].line, steps[i].value != 0);
         STEP_DRAIN: wait_drained(steps[i].value);
         STEP_VERDICT_DELAY: verdict_delay = steps[i].value;
+        STEP_ONE_BEAT: one_beat_send(steps[i].line, steps[i].p, steps[i].value);
+        STEP_SETTLE:
+        settle_send(steps[i].line, frame_settle(steps[i].line, steps[i].p, steps[i].value != 0));
+        STEP_SETTLE_ON_BEAT:
+        settle_on_beat[steps[i].line] = frame_settle(steps[i].line, steps[i].p, steps[i].value != 0);
         STEP_NO_GAP: begin
           longint start;
           logic [31:0] value;
@@ -1649,6 +1659,8 @@ module tb_feed;
 
       "lag_drain": lag_drain(seq);
 
+      "first_verdict_bad", "first_verdict_hold", "first_settle": first_beat_case(case_name, seq);
+
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase
     run_steps();
@@ -1666,6 +1678,11 @@ module tb_feed;
     if (exp_msgs.size() != 0) fail($sformatf("%0d messages never shown", exp_msgs.size()));
     if (exp_events.size() != 0) fail($sformatf("%0d events never raised", exp_events.size()));
     check_counters();
+    check_paths();
+    if (owed_check && u_dut.u_walk.owed_valid != '0)
+      fail($sformatf("verdicts still owed at the end: %b", u_dut.u_walk.owed_valid));
+    if (owed_check && waiting_frames.size() != 0)
+      fail($sformatf("%0d waiting frames never settled", waiting_frames.size()));
     $display("verdict state: %0d messages good, %0d pending", vstate_good_count,
              vstate_pending_count);
   endtask

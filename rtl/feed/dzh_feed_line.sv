@@ -140,6 +140,9 @@ module dzh_feed_line
 
   // head of line
   dzh_feed_packet_t incoming;
+  /* verilator lint_off UNUSEDSIGNAL */  // reason and length are not needed here
+  dzh_verdict_t verdict_before;
+  /* verilator lint_on UNUSEDSIGNAL */
   record_t head_record;
   logic [OFS_W-1:0] head_len;
   logic head_receiving;
@@ -178,6 +181,8 @@ module dzh_feed_line
         verdict_waiting: 1'b0,
         overflow: 1'b0
     };
+    // a frame whose payload starts in its closing beat has its verdict a cycle before that beat
+    incoming = packet_verdict(incoming, verdict_before, '0);
 
     // the newest packet is never in the RAM, so a line of one packet reads its record from flops
     if (record_count == 0) begin
@@ -261,6 +266,13 @@ module dzh_feed_line
     head.count = count[TAKE_W-1:0];
     head.data = from_queue ? queue_data[queue_rd] : bypass_data;
     head.packet = head_record.packet;
+  end
+
+  always_ff @(posedge clk) begin
+    verdict_before <= verdict;
+    if (rst) begin
+      verdict_before.valid <= 1'b0;
+    end
   end
 
   // consumption

@@ -77,7 +77,8 @@
     return s;
   endfunction
 
-  // the verdict comes on the beat itself when verdict_after is 0
+  // The verdict comes on the beat itself when verdict_after is 0, and a cycle before it when
+  // verdict_after is -1, as for a payload that starts in the closing beat of its frame.
   task automatic one_beat_send(int line, packet p, int verdict_after);
     drive_t e;
     drive_t entries[$];
@@ -101,8 +102,12 @@
     e.settle = settle_on_beat[line];
     settle_on_beat[line] = '0;
     entries.push_back(e);
-    repeat (verdict_after) entries.push_back(idle_entry());
-    entries[$].verdict = frame_verdict(p, port);
+    if (verdict_after < 0) begin
+      entries[0].verdict = frame_verdict(p, port);
+    end else begin
+      repeat (verdict_after) entries.push_back(idle_entry());
+      entries[$].verdict = frame_verdict(p, port);
+    end
     repeat (2) entries.push_back(idle_entry());
     foreach (entries[i]) begin
       if (line == 0) drive_a.push_back(entries[i]);
@@ -122,6 +127,16 @@
   function automatic packet fated(longint unsigned seq, int fate);
     packet p;
     p = one_beat_packet(seq);
+    p.settle_fate = fate;
+    p.good = fate != 2;
+    return p;
+  endfunction
+
+  // a header that counts one message and carries none, the only packet with a header that fits
+  // in a closing beat with the FCS
+  function automatic packet header_only(longint unsigned seq, int fate);
+    packet p;
+    p = new_packet(seq, 1);
     p.settle_fate = fate;
     p.good = fate != 2;
     return p;
@@ -272,6 +287,71 @@
           need_path(f[i], PATH_NO_SLOT);
           need_path(f[i], PATH_RAM_READ);
         end
+      end
+
+      "first_verdict_early": begin
+        // above the expected number at the head of an empty line, good, and bad with a packet
+        // behind that comes after the drop and is accepted before its verdict
+        f.push_back(header_only(seq + 2, 0));
+        one_beat_expect(f[0], -1, -1);
+        step(STEP_DRAIN, 0, null, hold_cycles + 100);
+        seq += 3;
+        f.push_back(header_only(seq + 2, 0));
+        f[1].good = 0;
+        f.push_back(one_beat_packet(seq));
+        one_beat_expect(f[1], -1, -1);
+        one_beat_expect(f[2], 2, VSTATE_PENDING);
+        step(STEP_DRAIN, 0, null, 40);
+        seq += 1;
+
+        // waiting, settled on the beat good and cancelled, and settled good later
+        f.push_back(header_only(seq + 2, 1));
+        step(STEP_SETTLE_ON_BEAT, 0, f[3], 0);
+        one_beat_expect(f[3], -1, -1);
+        step(STEP_DRAIN, 0, null, hold_cycles + 100);
+        seq += 3;
+        f.push_back(header_only(seq + 2, 2));
+        f.push_back(one_beat_packet(seq));
+        step(STEP_SETTLE_ON_BEAT, 0, f[4], 1);
+        one_beat_expect(f[4], -1, -1);
+        one_beat_expect(f[5], 2, VSTATE_PENDING);
+        step(STEP_DRAIN, 0, null, 40);
+        seq += 1;
+        f.push_back(header_only(seq + 2, 1));
+        one_beat_expect(f[6], -1, -1);
+        step(STEP_IDLE, 0, null, 20);
+        step(STEP_SETTLE, 0, f[6], 0);
+        step(STEP_DRAIN, 0, null, hold_cycles + 100);
+        seq += 3;
+
+        // packets with a message, bad a cycle late after line B and good at once
+        serve_line_b(seq);
+        f.push_back(one_beat_packet(seq));
+        f[7].good = 0;
+        f.push_back(one_beat_packet(seq + 1));
+        one_beat_expect(f[7], -1, VSTATE_PENDING);
+        step(STEP_DRAIN, 0, null, 40);
+        one_beat_expect(f[8], -1, VSTATE_GOOD);
+        step(STEP_DRAIN, 0, null, 40);
+        seq += 2;
+
+        // behind a waiting head, through the record queue and from the record RAM
+        w = sized_packet(seq + 2, 3, 8);
+        send_expect(0, w);
+        seq += 5;
+        f.push_back(one_beat_packet(seq));
+        f[9].good = 0;
+        f.push_back(one_beat_packet(seq + 1));
+        f.push_back(header_only(seq + 3, 0));
+        f.push_back(one_beat_packet(seq + 4));
+        f.push_back(one_beat_packet(seq + 5));
+        one_beat_expect(f[9], -1, VSTATE_PENDING);
+        one_beat_expect(f[10], 2, VSTATE_GOOD);
+        one_beat_expect(f[11], -1, -1);
+        one_beat_expect(f[12], 2, VSTATE_GOOD);
+        one_beat_expect(f[13], 2, VSTATE_GOOD);
+        need_path(f[9], PATH_THROUGH);
+        need_path(f[11], PATH_RAM_READ);
       end
 
       default: fail($sformatf("unknown case '%s'", case_name));

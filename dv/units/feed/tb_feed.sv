@@ -260,7 +260,11 @@ module tb_feed;
   bit waiting_frames[int];
 
   function automatic void note_drive(drive_t e);
-    if (e.payload.valid && e.payload.first) good_verdict_cycle.delete(int'(e.payload.frame_id));
+    // a verdict can come a cycle before the only beat of its payload
+    if (e.payload.valid && e.payload.first &&
+        !(good_verdict_cycle.exists(int'(e.payload.frame_id)) &&
+          good_verdict_cycle[int'(e.payload.frame_id)] == cycle - 1))
+      good_verdict_cycle.delete(int'(e.payload.frame_id));
     if (e.verdict.valid && e.verdict.good && !e.verdict.waiting)
       good_verdict_cycle[int'(e.verdict.frame_id)] = cycle;
     if (e.verdict.valid && e.verdict.good && e.verdict.waiting)
@@ -1659,7 +1663,8 @@ module tb_feed;
 
       "lag_drain": lag_drain(seq);
 
-      "first_verdict_bad", "first_verdict_hold", "first_settle": first_beat_case(case_name, seq);
+      "first_verdict_bad", "first_verdict_hold", "first_settle", "first_verdict_early":
+      first_beat_case(case_name, seq);
 
       default: fail($sformatf("unknown case '%s'", case_name));
     endcase

@@ -1,6 +1,4 @@
-  // Packets whose whole payload is one beat, so that their own verdict can come on that beat.
-  // Each case sends them at the head of an empty line that serves them a cycle late, at once,
-  // and behind a waiting head, where their records pass the record queue and the record RAM.
+  // one-beat packets whose own verdict comes with their beat or a cycle before it
 
   // settle events to put on the next one-beat packet of each line
   dzh_settle_t settle_on_beat[2] = '{default: '0};
@@ -163,7 +161,7 @@
     owed_check = 1;
     case (case_name)
       "first_verdict_bad": begin
-        // a bad and a good packet, late and at once
+        // bad a cycle late after line B, then bad and good at once
         serve_line_b(seq);
         for (int i = 0; i < 3; i++) f.push_back(one_beat_packet(seq + i));
         f[0].good = 0;

@@ -1,6 +1,22 @@
 set clock_period 3103
 set io_max_delay [expr {0.2 * $clock_period}]
 set io_min_delay 50
+# FIFO_PW of dzh_pcs_rx_pkg
+set pointer_width 4
+
+# D pins of the first stage of each dzh_sync_bits instance with this name, bits 0 to width - 1
+proc dzh_sync_inputs {name width} {
+  set pins {}
+  for {set bit 0} {$bit < $width} {incr bit} {
+    foreach net [get_nets -quiet -hierarchical "*$name.stage\[$bit\]"] {
+      foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+        set cell [get_cells -of_objects $driver]
+        lappend pins [get_pins "[get_full_name $cell]/D"]
+      }
+    }
+  }
+  return $pins
+}
 
 # clocks
 if {[llength [get_ports -quiet core_clk]] > 0} {
@@ -10,21 +26,54 @@ if {[llength [get_ports -quiet core_clk]] > 0} {
 }
 create_clock -name core_clk -period $clock_period $core_clock_port
 set clock_ports [list $core_clock_port]
-set clock_groups [list -group core_clk]
 
 set rx_clock_ports [get_ports -quiet rx_clk*]
+set rx_clock_names {}
 set rx_clock_count [llength $rx_clock_ports]
 foreach port $rx_clock_ports {
   set name [get_full_name $port]
   create_clock -name $name -period $clock_period $port
   lappend clock_ports $port
-  lappend clock_groups -group $name
+  lappend rx_clock_names $name
 }
 
-# each receive clock is recovered from its own line and is only within 100 ppm
-# of the core clock, so crossings go through synchronizers and are not timed
+# clock crossings
+# Each receive clock is recovered from its own line and is only within 100 ppm of the core clock,
+# so the two have no phase relation. The FIFO storage of dzh_pcs_rx is written on rx_clk and read on
+# core_clk through the read multiplexer and merge logic without a synchronizer. An entry is safe to
+# read because its data reaches the core registers within one core period, while the write pointer
+# that shows it takes two synchronizer stages. Every path between the domains is therefore held to
+# one core period of data path delay, without the clock latencies, which mean nothing between
+# unrelated clocks.
 if {$rx_clock_count > 0} {
-  set_clock_groups -asynchronous {*}$clock_groups
+  set rx_clocks [get_clocks $rx_clock_names]
+  set_max_delay -ignore_clock_latency -from $rx_clocks -to [get_clocks core_clk] $clock_period
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to $rx_clocks $clock_period
+
+  # Any phase of the two clocks occurs, so there is no hold relation between them. A minimum
+  # delay of minus one period asks for nothing, and unlike a false path it keeps these paths in
+  # the minimum delay search that measures the pointer skew.
+  set_min_delay -ignore_clock_latency -from $rx_clocks -to [get_clocks core_clk] -$clock_period
+  set_min_delay -ignore_clock_latency -from [get_clocks core_clk] -to $rx_clocks -$clock_period
+
+  # A Gray pointer is read correctly only while its bits reach the synchronizer within one
+  # destination period of each other. OpenSTA has no bus skew check, so the pointer paths are held
+  # to half a core period, which leaves the other half for clock skew and the setup of the
+  # synchronizer. The timing reports give the skew itself.
+  set pointer_max_delay [expr {0.5 * $clock_period}]
+  set write_pointer_pins [dzh_sync_inputs u_fifo.u_sync_write $pointer_width]
+  set read_pointer_pins [dzh_sync_inputs u_fifo.u_sync_read $pointer_width]
+  # a partial link can leave a dzh_pcs_rx out as a black box, but never part of one
+  if {[llength $write_pointer_pins] % $pointer_width != 0
+      || [llength $read_pointer_pins] != [llength $write_pointer_pins]} {
+    error "found [llength $write_pointer_pins] write and [llength $read_pointer_pins] read\
+      pointer synchronizer flops"
+  }
+  if {[llength $write_pointer_pins] > 0} {
+    set_max_delay -ignore_clock_latency -from $rx_clocks -to $write_pointer_pins $pointer_max_delay
+    set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to $read_pointer_pins \
+      $pointer_max_delay
+  }
 }
 
 # receive-side inputs, one SerDes word and reset per receive clock

@@ -88,6 +88,71 @@ foreach clock [all_clocks] {
     [find_timing_paths -path_delay max -sort_by_slack -group_path_count 1 -to $clock]
 }
 
+# clock crossings, each way between the core clock and every receive clock, once over every path
+# and once over the paths that do not end at a pointer synchronizer
+set pointer_names {}
+if {[llength $rx_clock_names] > 0} {
+  foreach pin [concat $write_pointer_pins $read_pointer_pins] {
+    lappend pointer_names [get_full_name $pin]
+  }
+}
+foreach rx_clock $rx_clock_names {
+  puts "result receive_clock $rx_clock"
+  foreach {from to} [list $rx_clock core_clk core_clk $rx_clock] {
+    set path_ends [find_timing_paths -path_delay max -sort_by_slack -group_path_count 16 \
+      -endpoint_path_count 1 -from [get_clocks $from] -to [get_clocks $to]]
+    report_worst "crossing:$from>$to" [lrange $path_ends 0 0]
+    set data_ends {}
+    foreach path_end $path_ends {
+      if {[lsearch -exact $pointer_names [get_full_name [get_property $path_end endpoint]]] < 0} {
+        set data_ends [list $path_end]
+        break
+      }
+    }
+    report_worst "crossing_data:$from>$to" $data_ends
+  }
+}
+
+# Gray pointer skew, the latest arrival at the first synchronizer stage less the earliest, over
+# the bits of one pointer
+proc report_pointer_skew {pins launch_clocks limit} {
+  set keys {}
+  foreach pin $pins {
+    # a search frees the paths of the one before, so each path is read before the next search
+    set late [find_timing_paths -path_delay max -from $launch_clocks -to $pin]
+    if {[llength $late] == 0} {
+      error "no pointer path to [get_full_name $pin]"
+    }
+    set late [lindex $late 0]
+    set key "[get_full_name [get_property $late startpoint_clock]]>[get_full_name \
+      [get_property $late endpoint_clock]]"
+    set late_arrival [get_property [lindex [get_property $late points] end] arrival]
+    set early [find_timing_paths -path_delay min -from $launch_clocks -to $pin]
+    if {[llength $early] == 0} {
+      error "no pointer path to [get_full_name $pin]"
+    }
+    set early_arrival [get_property [lindex [get_property [lindex $early 0] points] end] arrival]
+    if {[lsearch -exact $keys $key] < 0} {
+      lappend keys $key
+      set latest($key) $late_arrival
+      set earliest($key) $early_arrival
+      set bits($key) 0
+    }
+    set latest($key) [expr {max($latest($key), $late_arrival)}]
+    set earliest($key) [expr {min($earliest($key), $early_arrival)}]
+    incr bits($key)
+  }
+  foreach key $keys {
+    puts [format "result pointer:%s skew %.1f limit %.1f bits %d" $key \
+      [expr {$latest($key) - $earliest($key)}] $limit $bits($key)]
+  }
+}
+
+if {[llength $rx_clock_names] > 0} {
+  report_pointer_skew $write_pointer_pins [get_clocks $rx_clock_names] $pointer_max_delay
+  report_pointer_skew $read_pointer_pins [get_clocks core_clk] $pointer_max_delay
+}
+
 # paths between linked instances, one search per ordered pair and per round trip
 if {[info exists ::env(SYN_CROSS)]} {
   set instances $::env(SYN_CROSS)

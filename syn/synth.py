@@ -30,7 +30,9 @@ MACRO_LIBS = [
     "fakeram7_64x256.lib",
 ]
 RESULT = re.compile(r"^result (\S+) (slack|start|end|depth) (.+)$")
-OTHER_RESULT = re.compile(r"^result (\S+ none|tns -?[0-9.]+|done)$")
+OTHER_RESULT = re.compile(r"^result (\S+ none|tns -?[0-9.]+|receive_clock \S+|done)$")
+POINTER_RESULT = re.compile(r"^result pointer:(\S+) skew (-?[0-9.]+) limit ([0-9.]+) bits (\d+)$")
+CORE_CLOCK = "core_clk"
 
 
 class Job:
@@ -44,6 +46,7 @@ class Job:
         self.area = None
         self.paths = {}
         self.crossings = []
+        self.pointers = {}
 
     def slack(self):
         return float(self.paths["worst"]["slack"])
@@ -227,12 +230,16 @@ def time_design(job, env, netlists, crossings=()):
         if not line.startswith("result "):
             continue
         match = RESULT.match(line)
+        pointer = POINTER_RESULT.match(line)
         if match:
             label, key, value = match.groups()
             job.paths.setdefault(label, {})[key] = value
+        elif pointer:
+            pair, skew, limit, bits = pointer.groups()
+            job.pointers[pair] = (float(skew), float(limit), int(bits))
         elif not OTHER_RESULT.match(line):
             return f"unparsed timing line: {line}"
-        elif line.startswith("result cross:"):
+        elif line.startswith(("result cross:", "result crossing:", "result crossing_data:")):
             job.paths[line.split()[1]] = None
 
     clocks = [label for label in job.paths if label.startswith("clock:")]
@@ -242,7 +249,27 @@ def time_design(job, env, netlists, crossings=()):
     expected = len(crossings) * (len(crossings) - 1)
     if len([label for label in job.crossings if label.count(">") == 1]) != expected:
         return "crossing report incomplete"
-    for label in ["worst"] + clocks + endpoints(job) + job.crossings:
+    # every receive clock must have its crossings and pointer skew reported, and each crossing
+    # must have a path, because the FIFO storage is read across it
+    required = []
+    receive_clocks = [line.split()[2] for line in lines if line.startswith("result receive_clock ")]
+    other_clocks = {line.split()[1][6:] for line in lines if line.startswith("result clock:")}
+    if other_clocks - {CORE_CLOCK} != set(receive_clocks):
+        return "crossing report does not cover every receive clock"
+    # a receive clock without paths belongs to a dzh_pcs_rx left out of a link
+    for clock in (clock for clock in receive_clocks if f"clock:{clock}" in job.paths):
+        for pair in (f"{clock}>{CORE_CLOCK}", f"{CORE_CLOCK}>{clock}"):
+            for label in (f"crossing:{pair}", f"crossing_data:{pair}"):
+                if label not in job.paths:
+                    return f"no {label} result"
+                if job.paths[label] is None:
+                    return f"no path for {label}"
+                required.append(label)
+            if pair not in job.pointers:
+                return f"no pointer skew for {pair}"
+    if set(job.pointers) - {label.split(":", 1)[1] for label in required}:
+        return "pointer skew of an unknown clock pair"
+    for label in ["worst"] + clocks + endpoints(job) + job.crossings + domain_labels(job):
         values = job.paths[label]
         if values is None:
             continue
@@ -254,6 +281,10 @@ def time_design(job, env, netlists, crossings=()):
         except ValueError:
             return f"unparsable {label} result"
     return None
+
+
+def domain_labels(job):
+    return [label for label in job.paths if label.startswith(("crossing:", "crossing_data:"))]
 
 
 def endpoints(job):
@@ -395,13 +426,48 @@ def write_report(path, build, units, instances, top, linked=None):
         lines += ["", f"The other {len(top.crossings) - len(found)} ordered pairs and round trips "
                   "of the linked instances have no path."]
 
+    timed = [job for job in instances + ([top] if top else []) if not job.error]
+    domains = [job for job in timed if job.pointers]
+    skewed = []
+    if domains:
+        lines += ["", "## Clock crossings", "",
+                  "Paths between core_clk and each receive clock, held to one core period of data "
+                  "path delay and to half a period into a pointer synchronizer. Data paths are those "
+                  "that do not end at a pointer synchronizer.", "",
+                  "| Design | Crossing | Paths | Slack (ps) | Levels | Start | End |",
+                  "|---|---|---|---:|---:|---|---|"]
+        for job in domains:
+            for label in domain_labels(job):
+                kind, pair = label.split(":", 1)
+                values = job.paths[label]
+                lines.append(f"| {job.name} | {pair.replace('>', ' to ')} | "
+                             f"{'all' if kind == 'crossing' else 'data'} | "
+                             f"{float(values['slack']):.1f} | {values['depth']} | "
+                             f"`{values['start']}` | `{values['end']}` |")
+        lines += ["", "## Gray pointer skew", "",
+                  "Latest minus earliest arrival at the first synchronizer stage over the bits of "
+                  "each pointer.", "",
+                  "| Design | Pointer | Bits | Skew (ps) | Limit (ps) |",
+                  "|---|---|---:|---:|---:|"]
+        for job in domains:
+            for pair, (skew, limit, bits) in job.pointers.items():
+                lines.append(f"| {job.name} | {pair.replace('>', ' to ')} | {bits} | {skew:.1f} | "
+                             f"{limit:.1f} |")
+                if skew > limit:
+                    skewed.append(f"- {job.name}: pointer skew {skew:.1f} ps from "
+                                  f"{pair.replace('>', ' to ')}, over the {limit:.1f} ps limit")
+
     lines += ["", "## Failing paths", ""]
     for job in failing:
         worst = job.paths["worst"]
         lines.append(f"- {job.name}: {job.slack():.1f} ps over {worst['depth']} levels "
                      f"from `{worst['start']}` to `{worst['end']}`")
-    if not failing:
+    lines += skewed
+    if not failing and not skewed:
         lines.append("None.")
+    if skewed:
+        failing += [job for job in domains if job not in failing and any(
+            skew > limit for skew, limit, _ in job.pointers.values())]
     path.write_text("\n".join(lines) + "\n")
     return failing
 

@@ -16,7 +16,13 @@ FINAL_LINE = re.compile(
     r"|(?P<area>area|core_area|utilisation) (?P<area_value>-?[0-9.]+)"
     r"|clock (?P<clock>\S+) (?P<period>[0-9.]+)"
     r"|slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.]+) (?P<start>\S+) (?P<end>\S+)"
+    r"|(?P<kind>crossing|crossing_data) (?P<cross_corner>\S+) (?P<from>\S+) (?P<to>\S+)"
+    r" (?P<cross_slack>-?[0-9.]+) (?P<cross_start>\S+) (?P<cross_end>\S+)"
+    r"|pointer (?P<pointer_corner>\S+) (?P<launch>\S+) (?P<capture>\S+) (?P<skew>-?[0-9.]+)"
+    r" (?P<limit>[0-9.]+) (?P<bits>\d+)"
     r"|(?P<done>done))$")
+CORE_CLOCK = "core_clk"
+KINDS = ["crossing", "crossing_data"]
 STAGE_LINE = re.compile(r"^(\S+)\s+(\d+)\s+(\d+)(?:\s+\S+)?$")
 YOSYS_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 
@@ -28,7 +34,7 @@ class ReportError(Exception):
 def read_final(path):
     if not path.exists():
         raise ReportError(f"missing {os.path.relpath(path, ROOT)}")
-    figures = {"clocks": [], "slack": {}}
+    figures = {"clocks": [], "slack": {}, "crossing": {}, "pointer": {}}
     lines = path.read_text().splitlines()
     for number, line in enumerate(lines, 1):
         match = FINAL_LINE.match(line)
@@ -43,6 +49,12 @@ def read_final(path):
         elif match["corner"]:
             figures["slack"][(match["corner"], match["check"])] = (
                 float(match["slack"]), match["start"], match["end"])
+        elif match["kind"]:
+            figures["crossing"][(match["cross_corner"], match["kind"], match["from"], match["to"])] = (
+                float(match["cross_slack"]), match["cross_start"], match["cross_end"])
+        elif match["pointer_corner"]:
+            figures["pointer"][(match["pointer_corner"], match["launch"], match["capture"])] = (
+                float(match["skew"]), float(match["limit"]), int(match["bits"]))
     if not lines or lines[-1] != "done":
         raise ReportError(f"{path.name} is incomplete")
     missing = [key for key in COUNTS + AREAS if key not in figures]
@@ -50,6 +62,17 @@ def read_final(path):
                 if (corner, check) not in figures["slack"]]
     if not figures["clocks"]:
         missing.append("clocks")
+
+    # each receive clock has its crossings both ways and the skew of both pointers at every corner
+    for clock, _ in figures["clocks"]:
+        if clock == CORE_CLOCK:
+            continue
+        for corner in CORNERS:
+            for pair in ((clock, CORE_CLOCK), (CORE_CLOCK, clock)):
+                missing += [f"{corner} {kind} {' to '.join(pair)}" for kind in KINDS
+                            if (corner, kind) + pair not in figures["crossing"]]
+                if (corner,) + pair not in figures["pointer"]:
+                    missing.append(f"{corner} pointer skew {' to '.join(pair)}")
     if missing:
         raise ReportError(f"{path.name} lacks {', '.join(missing)}")
     return figures
@@ -97,6 +120,19 @@ def unit_table(name, figures, seconds, memory_mb):
         for check in CHECKS:
             slack, start, end = figures["slack"][(corner, check)]
             rows.append((f"{corner} {check} slack (ps)", f"{slack:.1f} (`{start}` to `{end}`)"))
+    def order(item):
+        corner, *rest = item[0]
+        return (CORNERS.index(corner) if corner in CORNERS else len(CORNERS), *rest)
+
+    for (corner, kind, launch, capture), (slack, start, end) in sorted(figures["crossing"].items(),
+                                                                       key=order):
+        paths = "every path" if kind == "crossing" else "data paths"
+        rows.append((f"{corner} {launch} to {capture} slack, {paths} (ps)",
+                     f"{slack:.1f} (`{start}` to `{end}`)"))
+    for (corner, launch, capture), (skew, limit, bits) in sorted(figures["pointer"].items(),
+                                                                 key=order):
+        rows.append((f"{corner} {launch} to {capture} pointer skew (ps)",
+                     f"{skew:.1f} over {bits} bits, limit {limit:.1f}"))
     clocks = ", ".join(f"{clock} {period:.1f} ps" for clock, period in figures["clocks"])
     rows.append(("Clocks", clocks))
     rows.append(("Run time (min)", f"{seconds / 60:.1f}"))
@@ -115,6 +151,12 @@ def failures(figures, period_ps):
     for (corner, check), (slack, _, _) in figures["slack"].items():
         if slack < 0:
             found.append(f"{check} slack {slack:.1f} ps at {corner}")
+    for (corner, kind, launch, capture), (slack, _, _) in figures["crossing"].items():
+        if slack < 0:
+            found.append(f"{kind} slack {slack:.1f} ps from {launch} to {capture} at {corner}")
+    for (corner, launch, capture), (skew, limit, _) in figures["pointer"].items():
+        if skew > limit:
+            found.append(f"pointer skew {skew:.1f} ps from {launch} to {capture} at {corner}")
     for clock, period in figures["clocks"]:
         if abs(period - period_ps) > 0.05:
             found.append(f"clock {clock} at {period} ps")

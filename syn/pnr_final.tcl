@@ -78,5 +78,96 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# clock crossings and Gray pointer skew at each corner, as in syn/sta.tcl
+proc sync_inputs {name width} {
+  set pins {}
+  for {set bit 0} {$bit < $width} {incr bit} {
+    foreach net [get_nets -quiet -hierarchical "*$name.stage\[$bit\]"] {
+      foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+        lappend pins [get_pins "[get_full_name [get_cells -of_objects $driver]]/D"]
+      }
+    }
+  }
+  return $pins
+}
+
+set pointer_width 4
+set core_clock [get_clocks core_clk]
+set rx_clocks {}
+foreach clock [all_clocks] {
+  if {[get_full_name $clock] ne "core_clk"} {
+    lappend rx_clocks $clock
+  }
+}
+set pointers {}
+if {[llength $rx_clocks] > 0} {
+  set pointers [list [sync_inputs u_fifo.u_sync_write $pointer_width] $rx_clocks \
+    [sync_inputs u_fifo.u_sync_read $pointer_width] [list $core_clock]]
+}
+set pointer_names {}
+foreach {pins launch} $pointers {
+  foreach pin $pins {
+    lappend pointer_names [get_full_name $pin]
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  foreach rx_clock $rx_clocks {
+    foreach {from to} [list $rx_clock $core_clock $core_clock $rx_clock] {
+      set paths [find_timing_paths -path_delay max -corner $corner -from $from -to $to \
+        -sort_by_slack -group_path_count 16 -endpoint_path_count 1]
+      set pair "[get_full_name $from] [get_full_name $to]"
+      set kinds {crossing crossing_data}
+      foreach path $paths {
+        set end [get_full_name [get_property $path endpoint]]
+        set line [format "%s %s %.1f %s %s" $corner $pair [get_property $path slack] \
+          [get_full_name [get_property $path startpoint]] $end]
+        if {[lsearch -exact $kinds crossing] >= 0} {
+          puts $report "crossing $line"
+          set kinds [lsearch -all -inline -not -exact $kinds crossing]
+        }
+        if {[lsearch -exact $pointer_names $end] < 0} {
+          puts $report "crossing_data $line"
+          set kinds {}
+        }
+        if {[llength $kinds] == 0} {
+          break
+        }
+      }
+    }
+  }
+
+  # latest minus earliest arrival at the first synchronizer stage over the bits of each pointer,
+  # read before the next search because a search frees the paths of the one before
+  foreach {pins launch} $pointers {
+    set keys {}
+    foreach pin $pins {
+      set late [lindex [find_timing_paths -path_delay max -corner $corner -from $launch \
+        -to $pin] 0]
+      set key "[get_full_name [get_property $late startpoint_clock]]\
+        [get_full_name [get_property $late endpoint_clock]]"
+      set period [get_property [get_property $late endpoint_clock] period]
+      set late_arrival [get_property [lindex [get_property $late points] end] arrival]
+      set early [lindex [find_timing_paths -path_delay min -corner $corner -from $launch \
+        -to $pin] 0]
+      set early_arrival [get_property [lindex [get_property $early points] end] arrival]
+      if {[lsearch -exact $keys $key] < 0} {
+        lappend keys $key
+        set latest($key) $late_arrival
+        set earliest($key) $early_arrival
+        set bits($key) 0
+        set limit($key) [expr {0.5 * $period}]
+      }
+      set latest($key) [expr {max($latest($key), $late_arrival)}]
+      set earliest($key) [expr {min($earliest($key), $early_arrival)}]
+      incr bits($key)
+    }
+    foreach key $keys {
+      puts $report [format "pointer %s %s %.1f %.1f %d" $corner $key \
+        [expr {$latest($key) - $earliest($key)}] $limit($key) $bits($key)]
+    }
+  }
+}
+
 puts $report "done"
 close $report

@@ -440,6 +440,8 @@ def write_report(path, build, units, instances, top, linked=None):
             for label in domain_labels(job):
                 kind, pair = label.split(":", 1)
                 values = job.paths[label]
+                if values is None:
+                    continue
                 lines.append(f"| {job.name} | {pair.replace('>', ' to ')} | "
                              f"{'all' if kind == 'crossing' else 'data'} | "
                              f"{float(values['slack']):.1f} | {values['depth']} | "

@@ -91,10 +91,13 @@ Clocks and resets
 
 Only the front of dzh_pcs_rx runs on ``rx_clk[p]``: input register, gearbox, lock, descrambler,
 decoder, BER and fault monitors and the FIFO write side. Each domain has its own synchronous reset.
-Every signal that crosses a domain uses ``dzh_sync_bits`` (independent bits, Gray-coded pointers
-and slow levels) or ``dzh_sync_pulse`` (a toggle that carries single pulses), including the reset
-state of the other domain. A reset of one domain alone is specified in the interface
-specification.
+The FIFO pointers, the reset state of the other domain, the link state and the configuration
+cross through ``dzh_sync_bits`` (independent bits, Gray-coded pointers and slow levels). The FIFO
+entries do not. They are read on ``clk`` straight from the storage flops, which is safe because an
+entry's data reaches the core registers within one ``clk`` cycle, while the write pointer that
+shows the entry takes two synchronizer stages. The constraints hold that path to one cycle and
+bound the skew of the pointer bits (Synthesis and timing, Clock crossings). A reset of one domain
+alone is specified in the interface specification.
 
 RX path
 -------

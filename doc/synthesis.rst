@@ -89,8 +89,16 @@ finish. A constant starts no path, so leaving these bits undriven loses no path.
    * - Item
      - Value
    * - Clocks
-     - ``core_clk`` and each ``rx_clk[p]`` at 3,103 ps. The receive clocks are asynchronous to
-       the core clock and to each other.
+     - ``core_clk`` and each ``rx_clk[p]`` at 3,103 ps. Each receive clock is recovered from its
+       own line and is within 100 ppm of the core clock, with no phase relation to it.
+   * - Crossings
+     - Every path from ``rx_clk[p]`` to ``core_clk`` and from ``core_clk`` to ``rx_clk[p]``: at
+       most 3,103 ps of data path delay, clock latency not counted
+       (``set_max_delay -ignore_clock_latency``). No hold requirement (a minimum delay of
+       -3,103 ps).
+   * - Gray pointers
+     - The paths from the FIFO pointers into the first stage of their synchronizers
+       (``u_fifo.u_sync_write`` and ``u_fifo.u_sync_read``): at most 1,551.5 ps of data path delay.
    * - Input delay
      - 620.6 ps maximum, 50 ps minimum. ``rx_word`` and ``rx_rst`` of a port are relative to
        its ``rx_clk``, all other inputs to ``core_clk``.
@@ -98,6 +106,37 @@ finish. A constant starts no path, so leaving these bits undriven loses no path.
      - 620.6 ps maximum, 50 ps minimum, relative to ``core_clk``.
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R`` on every input, 3.898 fF on every output.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+Every clock crossing is inside dzh_pcs_rx. The Gray-coded FIFO pointers, the restart handshake,
+the link state and the configuration registers cross through ``dzh_sync_bits``. The FIFO storage
+does not. Its eight entries are written on ``rx_clk`` and read on ``core_clk`` through the read
+multiplexer and the merge logic of dzh_pcs_rx_read into the beat, event and counter registers. An
+entry is written at the same ``rx_clk`` edge as the write pointer that shows it, and the reader
+uses it only after that pointer has passed two synchronizer stages. The entry is therefore read
+correctly if its data reaches the core registers within one core period, and the RX latency of the
+interface specification relies on the same bound.
+
+The constraints hold every path between ``core_clk`` and each ``rx_clk`` to one core period of
+data path delay. Clock latency is left out, because it means nothing between clocks with no fixed
+phase. A Gray pointer is read correctly only while all its bits reach the synchronizer within one
+destination period of each other. OpenSTA has no bus skew check, so the paths into the first
+synchronizer stage of each pointer are held to half a period, which leaves the other half for the
+clock skew and the setup of the synchronizer. There is no hold check between the domains. The
+minimum delay of -3,103 ps asks for nothing, but unlike a false path it keeps the paths in the
+minimum search that measures the skew.
+
+Every timing report gives, for each receive clock and each way, the worst slack over all crossing
+paths and over the data paths, which are those that do not end at a pointer synchronizer. It also
+gives the pointer skew, the latest arrival at the first synchronizer stage less the earliest, over
+the four bits of one pointer. The arrivals include the launch clock tree once the clock tree is
+built, but not the skew between the clocks of the synchronizer flops. The skew limit is half the
+capture period. The synchronizer flops are found by the names of the nets they drive
+(``u_fifo.u_sync_write.stage[0]`` to ``stage[3]``, and the same in ``u_sync_read``). ``make
+synth`` and ``make pnr-report`` fail on a report that lacks any of these figures for a receive
+clock that has paths.
 
 Limits of the estimate
 ----------------------
@@ -110,7 +149,6 @@ The estimate leaves out everything that placement and routing add:
 * Paths from ``core_rst`` and ``rx_rst`` are not timed, because reset nets are not buffered
   before placement. The layout run times them.
 * Hold is not checked.
-* Clock-domain crossings are not timed. Every crossing goes through a ``dzh_sync_*`` instance.
 * A unit timed alone sees its neighbours only as input and output delays. Paths that cross units
   are timed only in a link.
 
@@ -134,11 +172,11 @@ period, and levels count the cells between the launch and capture points of the 
      - Worst path
    * - dzh_pcs_rx
      - ``g_port[0]``
-     - 53,677
-     - 6,693
-     - 1,459.4
-     - 33
-     - ``rx_rate_25g`` through the mode multiplexer to ``u_decode.entry``
+     - 55,811
+     - 6,974
+     - 1,323.5
+     - 38
+     - ``u_fault.gap`` to ``u_fault.run``, on ``rx_clk``
    * - dzh_mac_rx
      - ``g_port[0]``
      - 11,815
@@ -218,14 +256,15 @@ FEC feed ports). They took the units from 10,693 cells and 1,563.0 ps, 397,441 c
 and 139,498 cells and 1,934.2 ps to the figures above, and the dzh_host run took 20 minutes on a
 loaded machine. dzh_ord grew by a fifth, mostly from the 16-bit range check of the settle on each
 of the 256 verdict table entries, the settle check on every pending order and the queue of waiting
-order port segments. dzh_pcs_rx and dzh_feed were not synthesized again after that change, so
-their rows predate the codeword marks of dzh_pcs_rx and the settle slots of dzh_feed.
+order port segments. dzh_feed was not synthesized again after that change, so its row predates
+the settle slots of dzh_feed.
 
 The dzh_pcs_tx row was measured by ``make synth-pcs_tx`` after the RS-FEC transmit path was added,
 which took the unit from 17,042 cells and 1,721.9 ps to the figures above. The dzh_pcs_rx row was
-measured by ``make synth-pcs_rx`` after the RS-FEC receive path was added
-(7.0 minutes, peak 0.89 GB on a loaded machine). It holds dzh_fec_rx with its decoder, which took
-the unit from 21,368 cells and 1,604.5 ps to the figures above. The decoder alone, synthesized
+measured by ``make synth-pcs_rx`` on the current RTL with the crossing constraints (9.1 minutes
+including the elaboration of the whole design, peak 0.95 GB in its largest process), and its
+crossings are given below. The RS-FEC receive path, with dzh_fec_rx and its decoder, had taken the
+unit from 21,368 cells and 1,604.5 ps to 53,677 cells and 1,459.4 ps. The decoder alone, synthesized
 with the same script and timed with ``syn/sta.tcl``, has 16,633 cells and 2,153.3 ps of slack over
 18 levels, from the Chien search's root flags to the root positions. The rows of dzh_mac_rx,
 dzh_parse, dzh_book and dzh_ts were measured on the RTL of release 1.0 by
@@ -239,6 +278,76 @@ The dzh_feed row was measured by ``make synth-feed`` on the unit sources of rele
 line's take became one bit wide with the read position worked out ahead of it. Before the cancel path, the release rule for FEC order ports had taken ``make synth-ord`` from
 391,508 cells and 592.5 ps to 397,441 cells and 578.3 ps over 29 levels on the same ``risk.order``
 to ``risk.tx_start`` path.
+
+The table gives the crossings of dzh_pcs_rx of port 0 in both builds, from ``make synth-pcs_rx``
+and from ``syn/synth.py --build small --instance dzh_t2t_g_port_0_u_pcs_rx`` (9,224 cells, 78 s with the elaboration of the small build).
+The limit is 1,551.5 ps of data path delay into a pointer synchronizer and 3,103 ps on every other
+crossing path, so the worst path over all crossings is a pointer path in both builds. The worst data
+path runs from a FIFO entry through the take decision of dzh_pcs_rx_read to the counter of the
+published read pointer. Every crossing keeps the 300 ps margin. The pointer skew is 16.8 ps for the
+write pointer and 17.0 ps for the read pointer in both builds, against the 1,551.5 ps limit. In the
+small build the pointer path is also the worst path of the unit, with 1,397.7 ps, where the worst
+path was 1,467.1 ps over 32 levels, from ``u_sync_config.stage`` to ``u_fault.fault``, while the
+crossings were not timed.
+
+.. list-table:: Clock crossings of dzh_pcs_rx, slow corner, before placement
+   :header-rows: 1
+   :widths: 10 20 9 10 8 43
+
+   * - Build
+     - Crossing
+     - Paths
+     - Slack (ps)
+     - Levels
+     - Worst path
+   * - Large
+     - ``rx_clk`` to ``core_clk``
+     - All
+     - 1,397.8
+     - 1
+     - ``u_fifo.u_sync_write.d[3]`` to ``u_fifo.u_sync_write.stage[3]``
+   * - Large
+     - ``rx_clk`` to ``core_clk``
+     - Data
+     - 1,722.5
+     - 29
+     - ``u_fifo.storage[1][570]`` to ``u_fifo.read_gray_bin[2]``
+   * - Large
+     - ``core_clk`` to ``rx_clk``
+     - All
+     - 1,397.7
+     - 1
+     - ``read_gray[3]`` to ``u_fifo.u_sync_read.stage[3]``
+   * - Large
+     - ``core_clk`` to ``rx_clk``
+     - Data
+     - 2,952.2
+     - 1
+     - ``u_fifo.read_active`` to ``u_fifo.u_sync_read.stage[4]``
+   * - Small
+     - ``rx_clk`` to ``core_clk``
+     - All
+     - 1,397.8
+     - 1
+     - ``u_fifo.u_sync_write.d[3]`` to ``u_fifo.u_sync_write.stage[3]``
+   * - Small
+     - ``rx_clk`` to ``core_clk``
+     - Data
+     - 2,095.1
+     - 22
+     - ``u_fifo.storage[0][100]`` to ``u_fifo.read_gray_bin[2]``
+   * - Small
+     - ``core_clk`` to ``rx_clk``
+     - All
+     - 1,397.7
+     - 1
+     - ``read_gray[3]`` to ``u_fifo.u_sync_read.stage[3]``
+   * - Small
+     - ``core_clk`` to ``rx_clk``
+     - Data
+     - 2,952.1
+     - 1
+     - ``u_fifo.read_active`` to ``u_fifo.u_sync_read.stage[4]``
 
 dzh_ord keeps a combinational path of 33 levels from its ``risk`` inputs back to
 ``risk.tx_start``. Its loop through dzh_risk is timed whole in the links under Whole design.
@@ -290,7 +399,8 @@ each pair of instances.
 
 Every instance keeps the 300 ps margin when timed alone, the whole design meets the clock by
 559.3 ps, and no crossing has less than 949.2 ps of slack. The run exited with 0 and reported no
-failing path.
+failing path. It predates the clock crossing constraints, so no path between ``core_clk`` and a
+receive clock was timed in it.
 
 .. list-table:: Instances timed alone in the whole run, large build, slow corner, before placement
    :header-rows: 1
@@ -382,10 +492,11 @@ failing path.
      -
 
 Several figures differ from the unit table under Results, whose rows are of ``g_port[0]`` and
-``g_venue[0]``. The dzh_feed and dzh_pcs_rx rows there predate the settle slots of dzh_feed and the
-codeword marks of dzh_pcs_rx, and the dzh_parse row is of release 1.0. In this run the dzh_feed of
-venue 0 has 211,018 cells and 659.7 ps in place of 159,180 cells and 504.6 ps, the dzh_pcs_rx of
-port 0 55,697 cells and 1,540.0 ps in place of 53,677 cells and 1,459.4 ps, and the dzh_parse of
+``g_venue[0]``. The dzh_feed row there predates the settle slots of dzh_feed, the dzh_pcs_rx row
+is of later RTL and of the crossing constraints, and the dzh_parse row is of release 1.0. In this
+run the dzh_feed of venue 0 has 211,018 cells and 659.7 ps in place of 159,180 cells and 504.6 ps,
+the dzh_pcs_rx of port 0 55,697 cells and 1,540.0 ps in place of 55,811 cells and 1,323.5 ps, and
+the dzh_parse of
 port 0 24,690 cells and 666.1 ps in place of 24,739 cells and 777.3 ps. dzh_risk has 335,556 cells
 and 426.7 ps in place of 334,495 cells and 359.4 ps, and dzh_ord 478,244 cells and 466.8 ps in
 place of 478,001 cells and 404.1 ps, although neither unit's own sources have changed since. The
@@ -934,8 +1045,8 @@ budget, and were not repeated.
 
 The constraints are those of the synthesis run, with ``core_clk`` (the ``clk`` port of a unit)
 and every ``rx_clk`` at 3,103 ps and separate minimum and maximum delays on every port. The only
-timing exception is the asynchronous clock group of the receive clocks, whose reason is given in
-``syn/constraints.sdc``. Reset paths are timed in the layout.
+timing exceptions are the maximum and minimum delays of the clock crossings (see Clock crossings),
+whose reasons are given in ``syn/constraints.sdc``. Reset paths are timed in the layout.
 
 Sign-off
 ~~~~~~~~
@@ -959,6 +1070,11 @@ memory summed and taken from the stage logs.
      - Worst slack of at least 0 ps at the WC corner (SS) and the BC corner (FF).
    * - Hold
      - Worst slack of at least 0 ps at the WC and BC corners.
+   * - Clock crossings
+     - Worst slack of at least 0 ps each way between ``core_clk`` and every ``rx_clk``, at the WC
+       and BC corners, against the maximum delays of Constraints.
+   * - Pointer skew
+     - At most half the capture period (1,551.5 ps) for each pointer at the WC and BC corners.
    * - Clocks
      - Every clock at 3,103 ps.
 
@@ -1233,7 +1349,8 @@ by ``make pnr-report``:
   first attempt that stopped at pin placement.
 * dzh_pcs_rx: ``make pnr PNR_UNIT=g_port_0_u_pcs_rx NUM_CORES=4``, after
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_rx`` (21,368 cells, 1,604.5 ps before
-  placement). Its worst hold paths start at the ``rst`` and ``csr.req`` inputs.
+  placement). Its worst hold paths start at the ``rst`` and ``csr.req`` inputs. The run predates
+  the clock crossing constraints, so its crossings were not timed.
 * dzh_pcs_tx: ``make pnr PNR_UNIT=g_port_0_u_pcs_tx NUM_CORES=4``, after
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_tx`` (1,721.9 ps before placement). Its worst
   setup path at both corners runs from the ``rst`` input to the ``tx.ready`` output.

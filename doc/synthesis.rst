@@ -131,9 +131,10 @@ minimum search that measures the skew.
 Every timing report gives, for each receive clock and each way, the worst slack over all crossing
 paths and over the data paths, which are those that do not end at a pointer synchronizer. It also
 gives the pointer skew, the latest arrival at the first synchronizer stage less the earliest, over
-the four bits of one pointer. The arrivals include the launch clock tree once the clock tree is
-built, but not the skew between the clocks of the synchronizer flops. The skew limit is half the
-capture period. The synchronizer flops are found by the names of the nets they drive
+the four bits of one pointer. Before placement the clocks are ideal. In the layout the arrivals
+include the launch clock tree, and the skew adds the spread of the capture clock's latency over
+all its flops (``report_clock_latency``), which bounds the clock skew between the synchronizer
+flops. The skew limit is half the capture period. The synchronizer flops are found by the names of the nets they drive
 (``u_fifo.u_sync_write.stage[0]`` to ``stage[3]``, and the same in ``u_sync_read``). ``make
 synth`` and ``make pnr-report`` fail on a report that lacks any of these figures for a receive
 clock that has paths.

@@ -19,7 +19,7 @@ FINAL_LINE = re.compile(
     r"|(?P<kind>crossing|crossing_data) (?P<cross_corner>\S+) (?P<from>\S+) (?P<to>\S+)"
     r" (?P<cross_slack>-?[0-9.]+) (?P<cross_start>\S+) (?P<cross_end>\S+)"
     r"|pointer (?P<pointer_corner>\S+) (?P<launch>\S+) (?P<capture>\S+) (?P<skew>-?[0-9.]+)"
-    r" (?P<limit>[0-9.]+) (?P<bits>\d+)"
+    r" (?P<limit>[0-9.]+) (?P<bits>\d+) (?P<spread>-?[0-9.]+)"
     r"|(?P<done>done))$")
 CORE_CLOCK = "core_clk"
 KINDS = ["crossing", "crossing_data"]
@@ -54,7 +54,8 @@ def read_final(path):
                 float(match["cross_slack"]), match["cross_start"], match["cross_end"])
         elif match["pointer_corner"]:
             figures["pointer"][(match["pointer_corner"], match["launch"], match["capture"])] = (
-                float(match["skew"]), float(match["limit"]), int(match["bits"]))
+                float(match["skew"]), float(match["limit"]), int(match["bits"]),
+                float(match["spread"]))
     if not lines or lines[-1] != "done":
         raise ReportError(f"{path.name} is incomplete")
     missing = [key for key in COUNTS + AREAS if key not in figures]
@@ -129,10 +130,11 @@ def unit_table(name, figures, seconds, memory_mb):
         paths = "every path" if kind == "crossing" else "data paths"
         rows.append((f"{corner} {launch} to {capture} slack, {paths} (ps)",
                      f"{slack:.1f} (`{start}` to `{end}`)"))
-    for (corner, launch, capture), (skew, limit, bits) in sorted(figures["pointer"].items(),
-                                                                 key=order):
+    for (corner, launch, capture), (skew, limit, bits, spread) in sorted(
+            figures["pointer"].items(), key=order):
         rows.append((f"{corner} {launch} to {capture} pointer skew (ps)",
-                     f"{skew:.1f} over {bits} bits, limit {limit:.1f}"))
+                     f"{skew:.1f} over {bits} bits with {spread:.1f} of {capture} latency "
+                     f"spread, limit {limit:.1f}"))
     clocks = ", ".join(f"{clock} {period:.1f} ps" for clock, period in figures["clocks"])
     rows.append(("Clocks", clocks))
     rows.append(("Run time (min)", f"{seconds / 60:.1f}"))
@@ -154,7 +156,7 @@ def failures(figures, period_ps):
     for (corner, kind, launch, capture), (slack, _, _) in figures["crossing"].items():
         if slack < 0:
             found.append(f"{kind} slack {slack:.1f} ps from {launch} to {capture} at {corner}")
-    for (corner, launch, capture), (skew, limit, _) in figures["pointer"].items():
+    for (corner, launch, capture), (skew, limit, _, _) in figures["pointer"].items():
         if skew > limit:
             found.append(f"pointer skew {skew:.1f} ps from {launch} to {capture} at {corner}")
     for clock, period in figures["clocks"]:

@@ -91,6 +91,18 @@ proc sync_inputs {name width} {
   return $pins
 }
 
+# latest minus earliest clock latency over the flops of a clock, which bounds the clock skew
+# between the synchronizer flops of one pointer
+proc clock_spread {clock corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks $clock -scenes $corner
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $text -> early late]} {
+    error "no clock latency of [get_full_name $clock] at $corner"
+  }
+  return [expr {$late - $early}]
+}
+
 set pointer_width 4
 set core_clock [get_clocks core_clk]
 set rx_clocks {}
@@ -138,7 +150,8 @@ foreach corner $::env(CORNERS) {
   }
 
   # latest minus earliest arrival at the first synchronizer stage over the bits of each pointer,
-  # read before the next search because a search frees the paths of the one before
+  # launch clock tree included, plus the latency spread of the capture clock; each path is read
+  # before the next search because a search frees the paths of the one before
   foreach {pins launch} $pointers {
     set keys {}
     foreach pin $pins {
@@ -146,7 +159,7 @@ foreach corner $::env(CORNERS) {
         -to $pin] 0]
       set key "[get_full_name [get_property $late startpoint_clock]]\
         [get_full_name [get_property $late endpoint_clock]]"
-      set period [get_property [get_property $late endpoint_clock] period]
+      set capture [get_property $late endpoint_clock]
       set late_arrival [get_property [lindex [get_property $late points] end] arrival]
       set early [lindex [find_timing_paths -path_delay min -corner $corner -from $launch \
         -to $pin] 0]
@@ -156,15 +169,17 @@ foreach corner $::env(CORNERS) {
         set latest($key) $late_arrival
         set earliest($key) $early_arrival
         set bits($key) 0
-        set limit($key) [expr {0.5 * $period}]
+        set limit($key) [expr {0.5 * [get_property $capture period]}]
+        set spread($key) [clock_spread $capture $corner]
       }
       set latest($key) [expr {max($latest($key), $late_arrival)}]
       set earliest($key) [expr {min($earliest($key), $early_arrival)}]
       incr bits($key)
     }
     foreach key $keys {
-      puts $report [format "pointer %s %s %.1f %.1f %d" $corner $key \
-        [expr {$latest($key) - $earliest($key)}] $limit($key) $bits($key)]
+      puts $report [format "pointer %s %s %.1f %.1f %d %.1f" $corner $key \
+        [expr {$latest($key) - $earliest($key) + $spread($key)}] $limit($key) $bits($key) \
+        $spread($key)]
     }
   }
 }

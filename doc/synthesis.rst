@@ -35,9 +35,10 @@ Running
      - Synthesis of the small build with the fast mapping and its gate-level simulations
        (``GATE_ABC=speed`` for the speed script). It is not part of CI.
 
-``make synth`` exits with 0 when every path meets timing, 1 when a path fails, and 2 when a run
-did not complete or a report section is missing or cannot be parsed. A netlist that is newer than
-every RTL file and the synthesis script is timed again without being synthesized again.
+``make synth`` exits with 0 when every path meets timing, 1 when a path fails or a pointer skew
+exceeds its limit (see Clock crossings), and 2 when a run did not complete or a report section is
+missing or cannot be parsed. A netlist that is newer than every RTL file and the synthesis script
+is timed again without being synthesized again.
 ``syn/synth.py --build small`` synthesizes the small build into ``build/syn-small``.
 
 ``syn/synth.py`` also takes ``--instance <name>`` to synthesize and time named instances alone

@@ -1336,6 +1336,18 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 0
      - 107.4
      - 16,541
+   * - dzh_pcs_rx
+     - ``g_port_0_u_pcs_rx``, small build
+     - 10,167
+     - 1,376.5
+     - 43.1
+     - 1,306.0
+     - 32.8
+     - 1,479.3
+     - 30.4
+     - 0
+     - 68.8
+     - 4,039
 
 Every net of these runs was routed. The runs were made by the following commands, each followed
 by ``make pnr-report``:
@@ -1417,6 +1429,53 @@ by ``make pnr-report``:
   of the 40 % utilisation, with the flow's clock tree (see Block layouts). Its worst setup path at
   both corners runs from the ``payload`` input to the ``head`` output, and its worst hold path at
   the fast corner ends at a data input of a record RAM macro.
+* dzh_pcs_rx, small build: ``make pnr PNR_BUILD=small PNR_UNIT=g_port_0_u_pcs_rx NUM_CORES=2``,
+  after ``syn/synth.py --build small --instance dzh_t2t_g_port_0_u_pcs_rx`` (9,224 cells,
+  1,397.7 ps before placement), with the clock crossing constraints. Its FIFO and read logic are
+  the RTL of the large build's unit at 10G with the narrower entry of the 32-bit word. The large
+  build's unit (55,811 cells) was not laid out again, because its layout did not fit in the memory
+  left beside another layout run. The first start of this run was stopped from outside during
+  detailed routing and the flow was started again from the floorplan, so the run time is that of
+  the second start and the synthesis step of the first. Detailed routing took 54.9 of the
+  69.7 minutes of wall time on two threads. The worst setup path at WC runs on ``rx_clk`` from
+  ``u_sync_config.stage`` to ``u_fault.fault``, and at BC it is the read pointer path into its
+  synchronizer. The worst hold paths start at ``rx_word`` inputs.
+
+.. list-table:: Clock crossings of the small build's dzh_pcs_rx layout, extracted parasitics
+   :header-rows: 1
+   :widths: 26 10 10 54
+
+   * - Crossing
+     - WC (ps)
+     - BC (ps)
+     - Worst path at WC
+   * - ``rx_clk`` to ``core_clk``, slack over all paths
+     - 1,393.7
+     - 1,479.9
+     - ``u_fifo.u_sync_write.d[3]`` to ``u_fifo.u_sync_write.stage[3]``
+   * - ``rx_clk`` to ``core_clk``, slack over data paths
+     - 1,844.9
+     - 2,544.8
+     - ``u_fifo.storage[1][48]`` to ``u_fifo.read_gray_bin[2]``
+   * - ``core_clk`` to ``rx_clk``, slack over all paths
+     - 1,391.1
+     - 1,479.3
+     - ``read_gray[3]`` to ``u_fifo.u_sync_read.stage[3]``
+   * - ``core_clk`` to ``rx_clk``, slack over data paths
+     - 2,931.7
+     - 3,025.8
+     - ``ber_window[18]`` to ``u_sync_config.stage[82]``
+   * - Write pointer skew, with the ``core_clk`` latency spread
+     - 62.3 (30.1)
+     - 33.7 (21.7)
+     - Limit 1,551.5 ps
+   * - Read pointer skew, with the ``rx_clk`` latency spread
+     - 59.9 (26.0)
+     - 28.5 (15.9)
+     - Limit 1,551.5 ps
+
+Every crossing keeps more than 1,390 ps of slack at both corners, and the largest pointer skew is
+62.3 ps. The layout meets every sign-off criterion, including the crossings.
 
 The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buffers to every
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input

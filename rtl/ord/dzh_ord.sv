@@ -559,6 +559,8 @@ module dzh_ord
         .tmpl_beat0      (tmpl_beat0),
         .tmpl_ip_csum    (tmpl_ip_csum),
         .tmpl_tcp_part   (tmpl_tcp_part),
+        .tmpl_ip_sum     (tmpl_ip_sum),
+        .tmpl_tcp_sum    (tmpl_tcp_sum),
         .tmpl_bytes      (tmpl_bytes),
         .tmpl_read_en    (tmpl_read_en_p),
         .tmpl_read_addr  (tmpl_read_addr_p),

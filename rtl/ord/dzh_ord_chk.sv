@@ -21,6 +21,16 @@ module dzh_ord_chk
     input logic         [31:0] return_seq,
     input logic                tx_end_aborted,
 
+    // orders kept after an abort for a pending trigger state
+    input logic                                       keep_range,
+    input logic                                       start_resend,
+    input logic                                       drop_resend,
+    input logic         [      NUM_SESSIONS-1:0]      session_held,
+    input logic         [         SESSION_W-1:0]      alloc_session,
+    input logic         [$clog2(LOG_HOLD)-1:0]        open_hold_index,
+    input logic         [$clog2(LOG_HOLD)-1:0]        resend_index,
+    input logic         [$clog2(LOG_HOLD)-1:0]        drop_index,
+
     // release of abortable orders and their trigger state
     input logic                                    start_order,
     input logic                                    start_head,
@@ -131,8 +141,35 @@ module dzh_ord_chk
 
   a_return_whole_range :
   assert property (@(posedge clk) disable iff (rst)
-      return_valid |-> open != '0 && flight_alloc[0] && tx_end_commit && tx_end_aborted
-      && return_seq == flight_seq[0]);
+      return_valid && !drop_resend |-> open != '0 && flight_alloc[0] && tx_end_commit &&
+      tx_end_aborted && !keep_range && return_seq == flight_seq[0]);
+
+  // A frame aborted for a pending trigger state keeps its range until it is sent again with it,
+  // or until a bad state returns it. Its session allocates nothing meanwhile.
+  logic [LOG_HOLD-1:0][31:0] kept_seq;
+
+  always_ff @(posedge clk) begin
+    if (tx_end_commit && tx_end_aborted && keep_range && open != '0) begin
+      kept_seq[open_hold_index] <= flight_seq[0];
+    end
+  end
+
+  a_keep_no_return :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_end_commit && tx_end_aborted && keep_range |-> !return_valid && flight_alloc[0]);
+
+  a_resend_kept_range :
+  assert property (@(posedge clk) disable iff (rst)
+      start_resend |-> !alloc_valid && start_seq == kept_seq[resend_index] &&
+      start_entry.vstate == VSTATE_GOOD);
+
+  a_drop_returns_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      drop_resend |-> return_valid && return_seq == kept_seq[drop_index] && !tx_end_commit);
+
+  a_held_no_alloc :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> !session_held[SESSION_AW'(alloc_session)]);
 
   // An abortable order that starts with its trigger state pending was released by the rule, with
   // a deadline no later than the cycle before the earliest commit of its last FCS block, so its

@@ -62,6 +62,8 @@ module dzh_ord_port
     input  logic      [NUM_SESSIONS-1:0][BEAT_W-1:0] tmpl_beat0,
     input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_ip_csum,
     input  logic      [NUM_SESSIONS-1:0][      19:0] tmpl_tcp_part,
+    input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_ip_sum,
+    input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_tcp_sum,
     input  logic      [NUM_SESSIONS-1:0][      15:0] tmpl_bytes,
     output logic                                     tmpl_read_en,
     output logic      [     TMPL_AW-1:0]             tmpl_read_addr,
@@ -90,30 +92,44 @@ module dzh_ord_port
   localparam int HOLD_W = $clog2(LOG_HOLD);
 
   // frame being sent
-  field_map_t                  cur_map;
-  field_val_t                  cur_value;
-  logic       [          15:0] cur_ip_csum;
-  logic       [          19:0] cur_tcp_part;
-  logic                        cur_host_buf;
-  logic       [BEAT_IDX_W-1:0] last_index;
-  logic       [   COUNT_W-1:0] last_count;
+  field_map_t                     cur_map;
+  field_val_t                     cur_value;
+  logic        [            15:0] cur_ip_csum;
+  logic        [            19:0] cur_tcp_part;
+  logic                           cur_host_buf;
+  logic        [  BEAT_IDX_W-1:0] last_index;
+  logic        [     COUNT_W-1:0] last_count;
 
   // start choice
-  logic                        can_start;
-  logic                        hold_room;
-  logic                        start_head;
-  logic                        start_lane;
-  logic                        start_host;
-  logic                        start_order;
-  logic                        drop_head;
-  logic       [ SESSION_W-1:0] head_session;
-  logic       [ SESSION_W-1:0] drop_session;
-  logic       [    LANE_W-1:0] lane;
-  ord_entry_t                  start_entry;
-  logic       [ SESSION_W-1:0] start_session;
-  logic       [      HOLD_W:0] hold_count;
-  logic       [    HOLD_W-1:0] hold_write;
-  logic                        emitting;
+  logic                           can_start;
+  logic                           hold_room;
+  logic                           start_head;
+  logic                           start_lane;
+  logic                           start_host;
+  logic                           start_order;
+  logic                           drop_head;
+  logic        [   SESSION_W-1:0] head_session;
+  logic        [   SESSION_W-1:0] drop_session;
+  logic        [      LANE_W-1:0] lane;
+  ord_entry_t                     start_entry;
+  logic        [   SESSION_W-1:0] start_session;
+  logic        [        HOLD_W:0] hold_count;
+  logic        [      HOLD_W-1:0] hold_write;
+  logic                           emitting;
+
+  // orders whose frame was aborted for a pending trigger state, kept in the hold with their
+  // range until the state is final
+  logic                           pending_abort;
+  logic                           start_resend;
+  logic                           drop_resend;
+  logic        [NUM_SESSIONS-1:0] session_held;
+  logic        [    LOG_HOLD-1:0] resend_wait;
+  logic                           resend_valid_q;
+  logic        [      HOLD_W-1:0] resend_index_q;
+  hold_entry_t                    resend_q;
+  logic                           drop_valid_q;
+  logic        [      HOLD_W-1:0] drop_index_q;
+  hold_entry_t                    drop_q;
 
   // frames started and not yet past end_commit, oldest first
   typedef struct packed {
@@ -143,13 +159,31 @@ module dzh_ord_port
 
   if (ORDER) begin : g_choose
     logic [NUM_SESSIONS-1:0] oldest;
+    logic [NUM_SESSIONS-1:0] release_free;
+    logic [NUM_SESSIONS-1:0] drop_free;
+    logic [  RISK_LANES-1:0] bypass_free;
+
+    // a session whose order waits for its resend neither sends nor drops anything behind it
+    assign release_free = head_release & ~session_held;
+    assign drop_free = head_drop & ~session_held;
+
+    always_comb begin
+      for (int l = 0; l < RISK_LANES; l++) begin
+        bypass_free[l] = lane_bypass[l];
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          if (session_held[s] && lane_order[l].dec.session == SESSION_W'(s)) begin
+            bypass_free[l] = 1'b0;
+          end
+        end
+      end
+    end
 
     // oldest released head, by pairwise age
     always_comb begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        oldest[s] = head_release[s];
+        oldest[s] = release_free[s];
         for (int t = 0; t < NUM_SESSIONS; t++) begin
-          if (t != s && head_release[t] && !age_older(head_entry[s].age, head_entry[t].age)) begin
+          if (t != s && release_free[t] && !age_older(head_entry[s].age, head_entry[t].age)) begin
             oldest[s] = 1'b0;
           end
         end
@@ -165,48 +199,58 @@ module dzh_ord_port
       end
       drop_session = '0;
       for (int s = NUM_SESSIONS - 1; s >= 0; s--) begin
-        if (head_drop[s]) begin
+        if (drop_free[s]) begin
           drop_session = SESSION_W'(s);
         end
       end
       lane = '0;
       for (int l = RISK_LANES - 1; l >= 0; l--) begin
-        if (lane_bypass[l]) begin
+        if (bypass_free[l]) begin
           lane = LANE_W'(l);
         end
       end
     end
 
-    assign start_head = can_start && hold_room && oldest != '0;
-    assign start_lane = can_start && hold_room && oldest == '0 && lane_bypass != '0;
-    assign drop_head  = !start_head && !start_lane && hold_room && head_drop != '0;
+    // a resend needs no hold room, because it keeps the hold entry of its first start
+    assign start_resend = can_start && resend_valid_q;
+    assign start_head = can_start && hold_room && oldest != '0 && !resend_valid_q;
+    assign start_lane = can_start && hold_room && oldest == '0 && bypass_free != '0 &&
+        !resend_valid_q;
+    assign drop_head = !start_head && !start_lane && !start_resend && hold_room && drop_free != '0;
   end else begin : g_no_choose
     assign head_session = '0;
     assign drop_session = '0;
     assign lane = '0;
+    assign start_resend = 1'b0;
     assign start_head = 1'b0;
     assign start_lane = 1'b0;
     assign drop_head = 1'b0;
+
+    logic unused_resend;
+    assign unused_resend = ^{resend_valid_q, lane_order};
   end
 
-  assign start_order = start_head || start_lane;
-  assign start_host = can_start && !start_order && host_ready && host_beat_valid;
-  assign start_session = start_head ? head_session :
+  // feed ports never hold a session frame, because txi discards one that names a feed port
+  logic host_session;
+  logic host_held;
+
+  assign host_session = ORDER && host_desc.session_mode;
+  assign host_held = host_session && session_held[SESSION_AW'(host_desc.session)];
+
+  assign start_order = start_resend || start_head || start_lane;
+  assign start_host = can_start && !start_order && host_ready && host_beat_valid && !host_held;
+  assign start_session = start_resend ? resend_q.session : start_head ? head_session :
       start_host ? host_desc.session : lane_order[lane].dec.session;
 
   // one queue head select serves the start and the drop of a head
-  assign start_entry = start_lane ? lane_entry[lane].entry : head_entry[pop_session].entry;
+  assign start_entry = start_resend ? resend_q.entry :
+      start_lane ? lane_entry[lane].entry : head_entry[pop_session].entry;
 
   assign pop_valid = start_head || drop_head;
   assign pop_session = start_head ? head_session : drop_session;
   assign bypass_valid = start_lane;
   assign bypass_lane = lane;
   assign host_start = start_host;
-
-  // feed ports never hold a session frame, because txi discards one that names a feed port
-  logic host_session;
-
-  assign host_session = ORDER && host_desc.session_mode;
 
   // frame context
   tmpl_fmt_t start_fmt;
@@ -221,10 +265,10 @@ module dzh_ord_port
 
   always_comb begin
     start_value = '0;
-    start_value[F_SEQ] = snd_nxt[start_session];
+    start_value[F_SEQ] = start_resend ? resend_q.seq : snd_nxt[start_session];
     start_value[F_ACK] = ack[start_session];
     start_value[F_WINDOW] = 32'(window[start_session]);
-    start_value[F_IPID] = 32'(ipid[start_session]);
+    start_value[F_IPID] = 32'(start_resend ? resend_q.ipid : ipid[start_session]);
     start_value[F_PRICE] = start_entry.price;
     start_value[F_QTY] = start_entry.qty;
     start_value[F_SIDE] = 32'((start_entry.side == SIDE_SELL) ? start_fmt.sell_byte :
@@ -243,6 +287,8 @@ module dzh_ord_port
   logic        started_any;
   logic [15:0] host_ip_csum;
   logic [19:0] host_tcp_part;
+  logic [15:0] resend_ip_csum;
+  logic [19:0] resend_tcp_part;
 
   assign started_any = start_order || start_host;
 
@@ -254,8 +300,9 @@ module dzh_ord_port
     start_frame.order = start_order;
     start_frame.session_frame = start_order || host_session;
     start_frame.session = start_session;
-    start_frame.bytes = start_order ? tmpl_bytes[start_session] : host_desc.bytes;
-    start_frame.hold_index = hold_write;
+    start_frame.bytes = start_resend ? resend_q.bytes :
+        start_order ? tmpl_bytes[start_session] : host_desc.bytes;
+    start_frame.hold_index = start_resend ? resend_index_q : hold_write;
   end
 
   always_ff @(posedge clk) begin
@@ -285,8 +332,10 @@ module dzh_ord_port
     if (started_any) begin
       cur_map <= start_map;
       cur_value <= start_value;
-      cur_ip_csum <= start_order ? tmpl_ip_csum[start_session] : host_ip_csum;
-      cur_tcp_part <= start_order ? tmpl_tcp_part[start_session] : host_tcp_part;
+      cur_ip_csum <= start_resend ? resend_ip_csum :
+          start_order ? tmpl_ip_csum[start_session] : host_ip_csum;
+      cur_tcp_part <= start_resend ? resend_tcp_part :
+          start_order ? tmpl_tcp_part[start_session] : host_tcp_part;
       cur_host_buf <= host_buf;
       last_index <= BEAT_IDX_W'((start_length - 9'd1) >> LANE_IDX_W);
       last_count <= COUNT_W'(LANE_IDX_W'(start_length - 9'd1)) + COUNT_W'(1);
@@ -294,7 +343,9 @@ module dzh_ord_port
   end
 
   // allocation
-  assign alloc_valid   = ORDER && (start_order || (start_host && host_session));
+  // a resend keeps the range and IPv4 ID of its first start, and risk has already released
+  // its pending bytes then
+  assign alloc_valid   = ORDER && ((start_order && !start_resend) || (start_host && host_session));
   assign alloc_session = start_session;
   // the next values are summed from flops ahead of the start choice, so only a select
   // follows it
@@ -302,13 +353,20 @@ module dzh_ord_port
   logic [31:0] host_next;
 
   assign alloc_bytes = start_order ? tmpl_bytes[start_session] : host_desc.bytes;
-  assign host_next = snd_nxt[host_desc.session] + 32'(host_desc.bytes);
-  assign alloc_seq = start_order ? order_next[start_session] : host_next;
-  assign alloc_ipid = ipid[start_session] + 16'd1;
-  assign return_valid = ORDER && open_pop && tx_end_aborted && open_frame[0].session_frame;
-  assign return_session = open_frame[0].session;
-  assign return_seq = snd_nxt[open_frame[0].session] - 32'(open_frame[0].bytes);
-  assign return_ipid = ipid[open_frame[0].session] - 16'd1;
+  assign host_next   = snd_nxt[host_desc.session] + 32'(host_desc.bytes);
+  assign alloc_seq   = start_order ? order_next[start_session] : host_next;
+  assign alloc_ipid  = ipid[start_session] + 16'd1;
+  // a frame aborted for a pending trigger state keeps its range, which a bad state returns
+  // later in a cycle without end_commit
+  logic keep_range;
+
+  assign keep_range = open_frame[0].abortable && pending_abort;
+  assign return_valid = ORDER && ((open_pop && tx_end_aborted && open_frame[0].session_frame &&
+      !keep_range) || drop_resend);
+  assign return_session = drop_resend ? drop_q.session : open_frame[0].session;
+  assign return_seq = drop_resend ? drop_q.seq :
+      snd_nxt[open_frame[0].session] - 32'(open_frame[0].bytes);
+  assign return_ipid = drop_resend ? drop_q.ipid : ipid[open_frame[0].session] - 16'd1;
 
   always_comb begin
     tx_start = '0;
@@ -335,6 +393,21 @@ module dzh_ord_port
       host_fields[F_ACK], 4, ack[host_desc.session]
   )) + 20'(field_sum(
       host_fields[F_WINDOW], 2, 32'(window[host_desc.session])
+  ));
+
+  // checksum parts of a resend with the sequence number and IPv4 ID it keeps
+  field_map_t resend_map;
+
+  assign resend_map = tmpl_fmt[resend_q.session].map;
+  assign resend_ip_csum = ~fold(
+      24'(tmpl_ip_sum[resend_q.session]) + 24'(field_sum(resend_map[F_IPID], 2, 32'(resend_q.ipid)))
+  );
+  assign resend_tcp_part = 20'(tmpl_tcp_sum[resend_q.session]) + 20'(field_sum(
+      resend_map[F_SEQ], 4, resend_q.seq
+  )) + 20'(field_sum(
+      resend_map[F_ACK], 4, ack[resend_q.session]
+  )) + 20'(field_sum(
+      resend_map[F_WINDOW], 2, 32'(window[resend_q.session])
   ));
 
   always_ff @(posedge clk) begin
@@ -504,7 +577,7 @@ module dzh_ord_port
   hold_entry_t              head_hold;
   dzh_vstate_e              start_vstate;
 
-  assign hold_push = ORDER && (start_order || drop_head);
+  assign hold_push = ORDER && ((start_order && !start_resend) || drop_head);
   assign start_vstate = vstate_next(
       start_entry.vstate, start_entry.trig_port, start_entry.trig_frame, verdict, settle
   );
@@ -550,13 +623,79 @@ module dzh_ord_port
       hold[hold_write] <= push_entry;
     end
     if (open_pop && open_frame[0].order) begin
-      hold[open_frame[0].hold_index].ended   <= 1'b1;
+      hold[open_frame[0].hold_index].ended   <= !(tx_end_aborted && keep_range);
       hold[open_frame[0].hold_index].aborted <= tx_end_aborted;
       hold[open_frame[0].hold_index].tx_ts   <= tx_ts;
+    end
+    if (drop_resend) begin
+      hold[drop_index_q].ended <= 1'b1;
     end
   end
 
   assign head_hold = hold[hold_read];
+
+  // A kept order is sent again once its trigger state is good and dropped once it is bad. The
+  // choice is registered from the hold, so a state set by a verdict in cycle V starts the resend
+  // in V + 2 at the earliest. A registered choice is withdrawn for one cycle after it was taken.
+  logic              resend_found;
+  logic [HOLD_W-1:0] resend_found_index;
+  logic              drop_found;
+  logic [HOLD_W-1:0] drop_found_index;
+
+  always_comb begin
+    resend_found = 1'b0;
+    resend_found_index = '0;
+    drop_found = 1'b0;
+    drop_found_index = '0;
+    for (int h = LOG_HOLD - 1; h >= 0; h--) begin
+      if (resend_wait[h] && hold[h].entry.vstate == VSTATE_GOOD) begin
+        resend_found = 1'b1;
+        resend_found_index = HOLD_W'(h);
+      end
+      if (resend_wait[h] && hold[h].entry.vstate == VSTATE_BAD) begin
+        drop_found = 1'b1;
+        drop_found_index = HOLD_W'(h);
+      end
+    end
+  end
+
+  assign drop_resend = ORDER && drop_valid_q && !tx_end_commit;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resend_wait <= '0;
+      session_held <= '0;
+      resend_valid_q <= 1'b0;
+      drop_valid_q <= 1'b0;
+    end else begin
+      if (ORDER && open_pop && tx_end_aborted && keep_range) begin
+        resend_wait[open_frame[0].hold_index] <= 1'b1;
+        session_held[SESSION_AW'(open_frame[0].session)] <= 1'b1;
+      end
+      if (start_resend) begin
+        resend_wait[resend_index_q] <= 1'b0;
+        session_held[SESSION_AW'(resend_q.session)] <= 1'b0;
+      end
+      if (drop_resend) begin
+        resend_wait[drop_index_q] <= 1'b0;
+        session_held[SESSION_AW'(drop_q.session)] <= 1'b0;
+      end
+      resend_valid_q <= ORDER && resend_found && !start_resend;
+      drop_valid_q   <= ORDER && drop_found && !drop_resend;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resend_index_q <= resend_found_index;
+    resend_q <= hold[resend_found_index];
+    drop_index_q <= drop_found_index;
+    drop_q <= hold[drop_found_index];
+  end
+
+  logic unused_kept;
+  assign unused_kept = ^{resend_q.ended, resend_q.dropped, resend_q.aborted, resend_q.tx_ts,
+                         drop_q.entry, drop_q.bytes, drop_q.ended, drop_q.dropped, drop_q.aborted,
+                         drop_q.tx_ts};
 
   // an abortable order frame is the newest open frame, because nothing starts behind it. It is
   // aborted once its trigger state is bad, and an abortable-mode one also when its state is
@@ -575,7 +714,6 @@ module dzh_ord_port
   logic        [  COMMIT_W-1:0] commit_wait;
   logic                         commit_next;
   logic                         pending_now;
-  logic                         pending_abort;
 
   always_ff @(posedge clk) begin
     if (start_order) begin

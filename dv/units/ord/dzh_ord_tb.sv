@@ -125,6 +125,8 @@ module dzh_ord_tb;
     int unsigned  window_value [$];
     longint       window_from  [$];
     int           pending      [$];
+    // orders whose frame was aborted for a pending trigger state, still holding their range
+    int           resend       [$];
     int           accepted;
     int           popped;
   endclass
@@ -160,6 +162,12 @@ module dzh_ord_tb;
     dzh_vstate_e     vstate_in        = VSTATE_PENDING;
     longint          last_taken;
     bit              abortable_start;
+    bit              waiting;
+    bit              resent;
+    longint          first_start;
+    longint          first_last_taken;
+    longint          first_end;
+    longint          kept_to          = -1;
   endclass
 
   class host_c;
@@ -295,15 +303,15 @@ module dzh_ord_tb;
 
   // expected frames
 
-  function automatic bytes_t order_frame(order_c o, int buffer, longint start);
+  function automatic bytes_t order_frame(order_c o, int buffer, longint start, bit kept = 1'b0);
     session_c s;
     bytes_t   data;
     s = sessions[o.session];
     data = s.tmpl[buffer];
-    put(data, s.offs[buffer][F_SEQ], 4, s.snd_nxt);
+    put(data, s.offs[buffer][F_SEQ], 4, kept ? o.seq : s.snd_nxt);
     put(data, s.offs[buffer][F_ACK], 4, reg_at(s.ack_value, s.ack_from, start));
     put(data, s.offs[buffer][F_WINDOW], 2, reg_at(s.window_value, s.window_from, start));
-    put(data, s.offs[buffer][F_IPID], 2, s.ipid);
+    put(data, s.offs[buffer][F_IPID], 2, kept ? o.ipid : s.ipid);
     put(data, s.offs[buffer][F_PRICE], 4, o.price);
     put(data, s.offs[buffer][F_QTY], 4, o.qty);
     put(data, s.offs[buffer][F_SIDE], 1, o.side ? s.sell_byte[buffer] : s.buy_byte[buffer]);
@@ -780,11 +788,14 @@ module dzh_ord_tb;
         if (o != null) begin
           trigger_c t;
           bit wanted_abort;
+          bit pending_case;
           t = trigger_by_id[o.trig_port][o.trig_frame];
           wanted_abort = o.abortable_start && t.done && !t.good && t.verdict_cycle + 3 <= cycle;
+          pending_case = 1'b0;
           if (o.abortable && o.abortable_start && cycle - 1 >= f.earliest_commit &&
               !(t.done && t.verdict_cycle + 2 <= f.earliest_commit)) begin
             wanted_abort = 1'b1;
+            pending_case = 1'b1;
             pending_expected[p]++;
           end
           if (f.abort_seen != wanted_abort)
@@ -799,7 +810,12 @@ module dzh_ord_tb;
           if (f.abort_seen) abort_requests++;
           o.end_cycle = cycle;
           o.tx_ts = u_ts.tx_ts[p];
-          if (u_tx.end_aborted[p]) begin
+          // a frame aborted for a pending trigger state keeps its range and is sent again once
+          // the state is good
+          if (u_tx.end_aborted[p] && pending_case) begin
+            o.waiting = 1'b1;
+            sessions[o.session].resend.push_back(o.id);
+          end else if (u_tx.end_aborted[p]) begin
             o.aborted = 1'b1;
             sessions[o.session].snd_nxt -= o.bytes;
             sessions[o.session].ipid = (sessions[o.session].ipid - 1) & 32'hffff;
@@ -814,6 +830,25 @@ module dzh_ord_tb;
     end
   end
 
+  // a waiting order whose trigger turned bad is dropped and returns its range
+  function automatic void settle_resends(int s);
+    session_c ss;
+    ss = sessions[s];
+    while (ss.resend.size() != 0) begin
+      order_c o;
+      trigger_c t;
+      o = orders[ss.resend[0]];
+      t = trigger_by_id[o.trig_port][o.trig_frame];
+      if (!t.done || t.good) break;
+      o.waiting = 1'b0;
+      o.aborted = 1'b1;
+      o.kept_to = t.verdict_cycle + 2;
+      ss.snd_nxt -= o.bytes;
+      ss.ipid = (ss.ipid - 1) & 32'hffff;
+      void'(ss.resend.pop_front());
+    end
+  endfunction
+
   // match a finished frame against the session queue heads and the next host frame
   function automatic void frame_done(int port, bytes_t data, longint first, tx_frame_c f);
     bytes_t wanted;
@@ -822,12 +857,49 @@ module dzh_ord_tb;
     matched = 0;
     frames_seen[port]++;
 
-    if (host_expected[port].size() != 0) begin
+    // a waiting order whose trigger turned good is sent again with its range, ahead of every
+    // later frame of its session
+    for (int s = 0; s < NUM_SESSIONS && port >= NUM_FEED_PORTS; s++) begin
+      session_c ss;
+      order_c o;
+      trigger_c t;
+      ss = sessions[s];
+      if (ss.order_port != port - NUM_FEED_PORTS) continue;
+      settle_resends(s);
+      if (ss.resend.size() == 0 || matched != 0) continue;
+      o = orders[ss.resend[0]];
+      t = trigger_by_id[o.trig_port][o.trig_frame];
+      if (!t.done || !t.good) continue;
+      for (int buffer = 0; buffer < 3 && matched == 0; buffer++) begin
+        if (ss.tmpl[buffer].size() == 0) continue;
+        wanted = order_frame(o, buffer, first - 1, 1'b1);
+        if (wanted == data) begin
+          matched = 1;
+          o.first_start = o.start;
+          o.first_last_taken = o.last_taken;
+          o.first_end = o.end_cycle;
+          o.start = first - 1;
+          o.waiting = 1'b0;
+          o.resent = 1'b1;
+          o.kept_to = o.start;
+          o.abortable_start = !trigger_good_before(o, o.start);
+          if (o.abortable_start) fail($sformatf("order %0d sent again before its good verdict", o.id));
+          f.order = o;
+          frame_start[port].push_back(o.start);
+          void'(ss.resend.pop_front());
+        end
+      end
+    end
+
+    if (matched == 0 && host_expected[port].size() != 0) begin
       host_c h;
       h = host_expected[port][0];
       wanted = host_frame(h, first - 2);
       if (wanted == data) begin
         matched = 1;
+        if (h.session_mode && sessions[h.session].resend.size() != 0)
+          fail($sformatf("host frame %0d of session %0d started while order %0d waited to be sent again",
+                         h.id, h.session, sessions[h.session].resend[0]));
         h.start = first - 2;
         void'(host_expected[port].pop_front());
         host_started[port]++;
@@ -868,6 +940,9 @@ module dzh_ord_tb;
             matched = 1;
             if (!checksums_ok(data, ss.ip_ofs[buffer], ss.tcp_ofs[buffer]))
               fail("order frame checksum");
+            if (ss.resend.size() != 0)
+              fail($sformatf("order %0d of session %0d started while order %0d waited to be sent again",
+                             o.id, s, ss.resend[0]));
             o.start = first - 1;
             o.seq   = ss.snd_nxt;
             o.ipid  = ss.ipid;
@@ -1600,6 +1675,8 @@ module dzh_ord_tb;
       return;
     end
     o = orders[id];
+    settle_resends(o.session);
+    if (o.waiting) fail($sformatf("order %0d logged while it waits to be sent again", id));
     if (o.logged) fail($sformatf("order %0d logged twice", id));
     o.logged = 1'b1;
     logged_orders++;
@@ -1724,7 +1801,7 @@ module dzh_ord_tb;
   endtask
 
   // a trigger frame of the given length through the FCS starts arriving on feed port 0
-  function automatic trigger_c rx_frame_start(int length, bit good, real ppm);
+  function automatic trigger_c rx_frame_start(int length, bit good, real ppm, int trailer = 0);
     trigger_c t;
     int p;
     p = 0;
@@ -1737,7 +1814,7 @@ module dzh_ord_tb;
     rx_start[p] = real'(cycle + 2);
     rx_blocks[p] = (port_25g[p] ? 80.0 : 32.0) / 66.0 * (1.0 + ppm);
     rx_length[p] = length;
-    rx_end_ofs[p] = length - 4;
+    rx_end_ofs[p] = length - 4 - trailer;
     rx_frame[p] = t.frame;
     rx_end_sent[p] = 1'b0;
     rx_history[p].delete();
@@ -2520,6 +2597,131 @@ module dzh_ord_tb;
     end
   endtask
 
+  // A good trigger frame carries a trailer after its IPv4 datagram, so its verdict comes long
+  // after the aim of the release rule and the abortable order is aborted for its pending state.
+  // While it waits, an order and a session host frame of its session queue behind it and an
+  // order of another session of the port arrives. A good verdict sends the order again whole
+  // with its range, a bad one drops it and gives its range to the next frame of the session.
+  int resend_cases;
+  int resend_sent;
+  int resend_dropped;
+  int resend_pending  [NUM_PORTS];
+
+  task automatic resend_case(bit rx_25g, bit tx_25g, bit good, int session);
+    trigger_c t;
+    trigger_c behind_trigger;
+    order_c o;
+    order_c same;
+    order_c other;
+    host_c h;
+    int other_session;
+    int port;
+    int trailer;
+    int waited;
+    longint verdict;
+    wait_idle();
+    other_session = session + NUM_ORDER_PORTS;
+    port = NUM_FEED_PORTS + sessions[session].order_port;
+    if (port_25g[0] != rx_25g) set_rate(0, rx_25g);
+    if (port_25g[port] != tx_25g || port_fec[port]) set_rate(port, tx_25g);
+    repeat (4) @(posedge clk);
+    good_trigger(behind_trigger);
+
+    // about 100 cycles of line time after the end of the IPv4 datagram
+    trailer = rx_25g ? 1000 : 400;
+    t = rx_frame_start(204 + trailer, good, 0.0, trailer);
+    while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < 100) @(posedge clk);
+    o = new_order(session, 1'b1, 0, t.frame);
+    o.timed = 1'b1;
+    directed.push_back(o);
+
+    // the host frame is queued once the order has started, so it cannot go ahead of it
+    waited = 0;
+    while (!(u_tx.beat[port].valid && u_tx.beat[port].first) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    h = make_host(port, 1'b1, session, 90);
+    queue_host(h, 1'b1);
+    waited = 0;
+    while (!o.waiting && !o.aborted && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!o.waiting) fail($sformatf("order %0d was not aborted for its pending trigger state", o.id));
+    same = new_order(session, 1'b0, 1, behind_trigger.frame);
+    directed.push_back(same);
+    @(posedge clk);
+    other = new_order(other_session, 1'b0, 1, behind_trigger.frame);
+    directed.push_back(other);
+    wait_logged(o);
+    wait_logged(same);
+    wait_logged(other);
+    waited = 0;
+    while (h.end_cycle < 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    rx_active[0] = 1'b0;
+    collect_frames();
+    resend_cases++;
+    resend_pending[port]++;
+    verdict = t.verdict_cycle;
+
+    // the other session is not held, and the verdict came after the frame had ended
+    if (other.start != other.arrival || other.start >= verdict)
+      fail($sformatf("order %0d of session %0d arrived in %0d and started in %0d (verdict %0d)",
+                     other.id, other_session, other.arrival, other.start, verdict));
+    if ((o.resent ? o.first_end : o.end_cycle) >= verdict)
+      fail($sformatf("order %0d ended in %0d, not before its verdict in %0d", o.id,
+                     o.resent ? o.first_end : o.end_cycle, verdict));
+    if (good) begin
+      if (!o.resent || o.aborted)
+        fail($sformatf("order %0d on a good trigger was not sent again whole", o.id));
+      else begin
+        resend_sent++;
+        if (o.start != port_free_from(port, verdict + 2))
+          fail($sformatf("order %0d sent again in %0d, expected %0d (verdict %0d)", o.id, o.start,
+                         port_free_from(port, verdict + 2), verdict));
+      end
+      if (!same.sent || same.start <= o.start || same.seq != o.seq + o.bytes)
+        fail($sformatf("order %0d started in %0d with sequence %h behind order %0d sent again in %0d with %h",
+                       same.id, same.start, same.seq, o.id, o.start, o.seq));
+    end else begin
+      if (!o.aborted || o.resent)
+        fail($sformatf("order %0d on a bad trigger was not dropped (sent again %0d)", o.id,
+                       o.resent));
+      else resend_dropped++;
+      if (!same.sent || same.start < verdict + 3 || same.seq != o.seq)
+        fail($sformatf("order %0d started in %0d with sequence %h after the drop of order %0d with %h (verdict %0d)",
+                       same.id, same.start, same.seq, o.id, o.seq, verdict));
+    end
+    if (h.start <= same.start || h.start <= verdict)
+      fail($sformatf("host frame %0d of session %0d started in %0d, order %0d in %0d, verdict %0d",
+                     h.id, session, h.start, same.id, same.start, verdict));
+  endtask
+
+  task automatic resend_test();
+    logic [31:0] value;
+    commit_model = 1'b1;
+    for (int rx = 0; rx < (HAS_25G ? 2 : 1); rx++) begin
+      for (int tx = 0; tx < (HAS_25G ? 2 : 1); tx++) begin
+        for (int k = 0; k < 2 * NUM_ORDER_PORTS; k++) begin
+          new_template(k % NUM_ORDER_PORTS, (k + rx + tx) % 2 == 0 ? 84 : 101);
+          resend_case(1'(rx), 1'(tx), k / NUM_ORDER_PORTS == 0, k % NUM_ORDER_PORTS);
+        end
+      end
+    end
+    $display("pending aborts %0d, sent again %0d, dropped %0d", resend_cases, resend_sent,
+             resend_dropped);
+    for (int p = NUM_FEED_PORTS; p < NUM_PORTS; p++) begin
+      csr_read(port_addr(8'(p), ORD_PORT_PENDING_ABORTS), value);
+      if (value != 32'(resend_pending[p]))
+        fail($sformatf("port %0d PENDING_ABORTS %0d after %0d cases", p, value, resend_pending[p]));
+    end
+    if (resend_sent == 0 || resend_dropped == 0) fail("a case of the resend was not seen");
+  endtask
+
   // stimulus
 
   task automatic configure();
@@ -2847,6 +3049,14 @@ module dzh_ord_tb;
       f.end_cycle = orders[id].end_cycle;
       f.abortable = orders[id].abortable_start;
       port_frames[NUM_FEED_PORTS+orders[id].order_port].push_back(f);
+      if (orders[id].resent) begin
+        f = new();
+        f.start = orders[id].first_start;
+        f.last_taken = orders[id].first_last_taken;
+        f.end_cycle = orders[id].first_end;
+        f.abortable = 1'b1;
+        port_frames[NUM_FEED_PORTS+orders[id].order_port].push_back(f);
+      end
     end
     foreach (host_frames[i]) begin
       started_c f;
@@ -2932,6 +3142,8 @@ module dzh_ord_tb;
           ahead = 1'b1;
         if (q.session == o.session && q.id < o.id && (q.start >= o.arrival || !q.sent))
           ahead = 1'b1;
+        // an order kept for its resend holds its session until it is sent again or dropped
+        if (q.session == o.session && q.id < o.id && q.kept_to >= o.arrival) ahead = 1'b1;
       end
       // an order that finds its port busy starts as soon as the start rule lets it
       if (!ahead) begin
@@ -3301,7 +3513,7 @@ module dzh_ord_tb;
         do_reset = 1'b1;
       end
       "release", "release_abort", "release_mode", "release_fec", "release_fec_abort",
-          "settle_fec_release": begin
+          "settle_fec_release", "resend": begin
         order_count  = 0;
         line_pattern = 1'b1;
       end
@@ -3422,6 +3634,8 @@ module dzh_ord_tb;
       release_mode_test();
     end else if (test_name == "settle_fec_release") begin
       settle_fec_release_test();
+    end else if (test_name == "resend") begin
+      resend_test();
     end else if (test_name == "pipeline") begin
       pipeline_test();
     end else if (test_name == "verdicts") begin

@@ -155,7 +155,11 @@ before the previous frame on the port has committed its last block, so an abort 
 range. Checksums are finished incrementally from the patched fields. An abortable order is
 released once its trigger verdict is sure to arrive before dzh_pcs_tx commits the block that
 carries the order's last FCS byte. The time is predicted from the trigger frame's IPv4 total
-length, the bytes already received and the rates of both ports. dzh_pcs_tx pulls 16-byte beats
+length, the bytes already received and the rates of both ports. A trigger frame that carries
+bytes after its IPv4 datagram gets its verdict later than predicted, so its order is aborted
+while the verdict is pending. The order then keeps its range in its log hold entry and holds its
+session, and it is sent again whole once the verdict is good, or dropped and its range returned
+once it is bad. dzh_pcs_tx pulls 16-byte beats
 just in time, encodes up to two 64B/66B blocks per cycle, scrambles at the gearbox input and keeps
 the block that carries the last FCS byte unscrambled until its first bit is committed, so an abort
 can still replace it with an error block.

@@ -186,6 +186,22 @@ module dzh_ord_seq_proof
     end
   end
 
+  // the log takes an order only when the port offers one
+  always_comb begin
+    assume (!log_pop || log_ready);
+  end
+
+  // hold entries between the log read pointer and the write pointer
+  localparam int HOLD_W = $clog2(LOG_HOLD);
+
+  logic [LOG_HOLD-1:0] held_slot;
+
+  always_comb begin
+    for (int h = 0; h < LOG_HOLD; h++) begin
+      held_slot[h] = (HOLD_W + 1)'(HOLD_W'(HOLD_W'(h) - u_port.hold_read)) < u_port.hold_count;
+    end
+  end
+
   // frames started and not yet past end_commit, oldest first
   typedef struct packed {
     logic                 session_frame;
@@ -201,13 +217,24 @@ module dzh_ord_seq_proof
   logic              starting;
   logic              ending;
   logic              order_start;
+  logic              resend;
+  logic              drop;
+  logic              keep;
   dzh_vstate_e       start_vstate;
+
+  // ranges kept by orders aborted for a pending trigger state, one per session at most
+  logic        [NUM_SESSIONS-1:0]       kept;
+  logic        [NUM_SESSIONS-1:0][31:0] kept_seq;
+  logic        [NUM_SESSIONS-1:0][15:0] kept_bytes;
+  logic        [NUM_SESSIONS-1:0][HOLD_W-1:0] kept_slot;
 
   assign starting = count_frame;
   assign order_start = count_frame && !count_host;
   assign ending = tx_end_commit && open_count != 2'd0;
-  assign start_vstate = bypass_valid ? lane_entry[bypass_lane].entry.vstate :
-      head_entry[pop_session].entry.vstate;
+  assign resend = u_port.start_resend;
+  assign drop = u_port.drop_resend;
+  assign start_vstate = resend ? u_port.kept_q.entry.vstate :
+      bypass_valid ? lane_entry[bypass_lane].entry.vstate : head_entry[pop_session].entry.vstate;
 
   always_comb begin
     new_frame = '0;
@@ -215,7 +242,7 @@ module dzh_ord_seq_proof
     new_frame.abortable = order_start && start_vstate != VSTATE_GOOD;
     new_frame.session = alloc_session;
     new_frame.seq = u_port.start_value[F_SEQ];
-    new_frame.bytes = tx_start.bytes;
+    new_frame.bytes = resend ? kept_bytes[alloc_session] : tx_start.bytes;
   end
 
   // pcs_tx ends the open frames in start order, each no earlier than the cycle after its start
@@ -243,6 +270,24 @@ module dzh_ord_seq_proof
     end
   end
 
+  assign keep = ending && tx_end_aborted && frame[0].abortable && u_port.pending_abort;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (rst) begin
+        kept[s] <= 1'b0;
+      end else if (keep && frame[0].session == SESSION_W'(s)) begin
+        kept[s] <= 1'b1;
+        kept_seq[s] <= frame[0].seq;
+        kept_bytes[s] <= frame[0].bytes;
+        kept_slot[s] <= u_port.open_frame[0].hold_index;
+      end else if ((resend && alloc_session == SESSION_W'(s)) ||
+                   (drop && return_session == SESSION_W'(s))) begin
+        kept[s] <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       open_count <= '0;
@@ -265,6 +310,11 @@ module dzh_ord_seq_proof
 
   always_comb begin
     next_seq = sent_end;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (kept[s]) begin
+        next_seq[s] = kept_seq[s] + 32'(kept_bytes[s]);
+      end
+    end
     for (int i = 0; i < 2; i++) begin
       if (2'(i) < open_count && frame[i].session_frame) begin
         next_seq[frame[i].session] = frame[i].seq + 32'(frame[i].bytes);
@@ -285,19 +335,30 @@ module dzh_ord_seq_proof
   // sequence checks
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      assert (alloc_valid == (starting && new_frame.session_frame));
+      assert (alloc_valid == (starting && new_frame.session_frame && !resend));
       if (alloc_valid) begin
+        assert (!kept[alloc_session]);
         assert (new_frame.seq == next_seq[alloc_session]);
         assert (alloc_seq == new_frame.seq + 32'(new_frame.bytes));
-        assert (!return_valid);
+        assert (!return_valid || (drop && return_session != alloc_session));
+      end
+      if (resend) begin
+        assert (starting && kept[alloc_session]);
+        assert (new_frame.seq == kept_seq[alloc_session]);
+        assert (!new_frame.abortable);
       end
       if (ending && frame[0].session_frame && !tx_end_aborted) begin
         assert (frame[0].seq == sent_end[frame[0].session]);
       end
-      assert (return_valid == (ending && tx_end_aborted && frame[0].session_frame));
-      if (return_valid) begin
+      assert (return_valid == ((ending && tx_end_aborted && frame[0].session_frame && !keep) ||
+                               drop));
+      if (return_valid && !drop) begin
         assert (return_session == frame[0].session);
         assert (return_seq == frame[0].seq);
+      end
+      if (drop) begin
+        assert (!ending && kept[return_session]);
+        assert (return_seq == kept_seq[return_session]);
       end
     end
   end
@@ -318,6 +379,7 @@ module dzh_ord_seq_proof
           assert (u_port.open_frame[i].session_frame == frame[i].session_frame);
           assert (u_port.open_frame[i].abortable == frame[i].abortable);
           assert (u_port.open_frame[i].order || !frame[i].abortable);
+          assert (frame[i].session_frame || !u_port.open_frame[i].order);
           if (frame[i].session_frame) begin
             assert (int'(frame[i].session) < NUM_SESSIONS);
             assert (u_port.open_frame[i].session == frame[i].session);
@@ -334,6 +396,58 @@ module dzh_ord_seq_proof
       end
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         assert (snd_nxt[s] == next_seq[s]);
+        assert (u_port.session_held[s] == kept[s]);
+        if (kept[s]) begin
+          assert (sent_end[s] == kept_seq[s]);
+          for (int i = 0; i < 2; i++) begin
+            if (2'(i) < open_count && frame[i].session_frame) begin
+              assert (frame[i].session != SESSION_W'(s));
+            end
+          end
+        end
+      end
+
+      assert (32'(u_port.hold_count) <= LOG_HOLD);
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (kept[s]) begin
+          assert (u_port.resend_wait[kept_slot[s]]);
+          assert (u_port.hold[kept_slot[s]].session == SESSION_W'(s));
+        end
+      end
+      assert (u_port.hold_write == HOLD_W'(32'(u_port.hold_read) + 32'(u_port.hold_count)));
+
+      // a kept order sits in its own hold entry, which the log cannot take before it ends
+      for (int h = 0; h < LOG_HOLD; h++) begin
+        if (u_port.resend_wait[h]) begin
+          assert (held_slot[h] && !u_port.hold[h].ended);
+          assert (int'(u_port.hold[h].session) < NUM_SESSIONS);
+          assert (kept[u_port.hold[h].session]);
+          assert (kept_slot[u_port.hold[h].session] == HOLD_W'(h));
+          assert (u_port.hold[h].seq == kept_seq[u_port.hold[h].session]);
+          assert (u_port.hold[h].bytes == kept_bytes[u_port.hold[h].session]);
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (2'(i) < open_count && u_port.open_frame[i].order) begin
+          assert (held_slot[u_port.open_frame[i].hold_index]);
+          assert (!u_port.hold[u_port.open_frame[i].hold_index].ended);
+          assert (!u_port.resend_wait[u_port.open_frame[i].hold_index]);
+          assert (u_port.hold[u_port.open_frame[i].hold_index].seq == frame[i].seq);
+          assert (u_port.hold[u_port.open_frame[i].hold_index].session == frame[i].session);
+          assert (u_port.hold[u_port.open_frame[i].hold_index].bytes == frame[i].bytes);
+        end
+      end
+      if (open_count == 2'd2 && u_port.open_frame[0].order && u_port.open_frame[1].order) begin
+        assert (u_port.open_frame[0].hold_index != u_port.open_frame[1].hold_index);
+      end
+      if (u_port.kept_valid_q) begin
+        assert (u_port.resend_wait[u_port.kept_index_q]);
+        assert (u_port.kept_q.session == u_port.hold[u_port.kept_index_q].session);
+        assert (u_port.kept_q.seq == u_port.hold[u_port.kept_index_q].seq);
+        assert (u_port.kept_q.bytes == u_port.hold[u_port.kept_index_q].bytes);
+        if (!u_port.kept_bad_q) begin
+          assert (u_port.kept_q.entry.vstate == VSTATE_GOOD);
+        end
       end
     end
   end

@@ -4,7 +4,7 @@ large
 
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -5,8 +5,10 @@
 -- time. A frame gets its sequence range when it starts. The next frame may start behind a frame
 -- that can no longer be aborted (a host frame, or an order stamped good before it started) while
 -- that frame's last block still waits to commit, and behind any other order only once its last
--- block has committed. An aborted order returns its range. A session host frame whose
--- descriptor names the other order port is refused.
+-- block has committed. An aborted order returns its range, except an abortable order aborted
+-- while its verdict is still pending: it keeps its range and holds its session until its verdict
+-- comes, and is then sent again with the same range, or dropped and its range returned. A
+-- session host frame whose descriptor names the other order port is refused.
 
 const
   NORD: 2;       -- orders per session
@@ -60,6 +62,10 @@ type
     host_other_port: boolean;
     rcv_nxt: seq_t;        -- exchange side
     last_id: ord_t;        -- last order id the exchange received
+    waiting: boolean;      -- an order kept after an abort on a pending verdict
+    wseq: seq_t;
+    wlen: len_t;
+    worder: order_t;
   end;
 
 var
@@ -122,6 +128,15 @@ ruleset p: pslot_t; v: vstate_t do
   ==>
   begin
     pipe[p].order.vstate := v;
+  end;
+endruleset;
+
+ruleset s: sess_t; v: vstate_t do
+  rule "verdict of a kept order"
+    sess[s].waiting & sess[s].worder.vstate = PENDING & v != PENDING
+  ==>
+  begin
+    sess[s].worder.vstate := v;
   end;
 endruleset;
 
@@ -217,7 +232,7 @@ end;
 
 ruleset s: sess_t do
   rule "order starts"
-    can_start() & head_ready(s)
+    can_start() & head_ready(s) & !sess[s].waiting
   ==>
   var o: order_t;
   begin
@@ -231,7 +246,7 @@ ruleset s: sess_t do
   end;
 
   rule "session host frame starts"
-    can_start() & sess[s].host = RESERVED
+    can_start() & sess[s].host = RESERVED & !sess[s].waiting
     & forall t: sess_t do !head_ready(t) end
   ==>
   var o: order_t;
@@ -240,6 +255,41 @@ ruleset s: sess_t do
     undefine sess[s].host_other_port;
     undefine o;
     start(HOSTSESS, s, HOSTLEN, o);
+  end;
+endruleset;
+
+-- a kept order is sent again with its own range, which it still holds
+ruleset s: sess_t do
+  rule "kept order sent again"
+    can_start() & sess[s].waiting & sess[s].worder.vstate = GOOD
+  ==>
+  begin
+    pipe[pipe_fill].kind := ORDER;
+    pipe[pipe_fill].phase := BODY;
+    pipe[pipe_fill].sess := s;
+    pipe[pipe_fill].seq := sess[s].wseq;
+    pipe[pipe_fill].len := sess[s].wlen;
+    pipe[pipe_fill].order := sess[s].worder;
+    pipe[pipe_fill].final := true;
+    pipe_fill := pipe_fill + 1;
+    sess[s].waiting := false;
+    undefine sess[s].wseq;
+    undefine sess[s].wlen;
+    undefine sess[s].worder;
+  end;
+
+  rule "kept order dropped"
+    sess[s].waiting & sess[s].worder.vstate = BAD
+  ==>
+  begin
+    assert sess[s].snd_nxt = sess[s].wseq + sess[s].wlen "kept range returned after a later allocation";
+    sess[s].snd_nxt := sess[s].wseq;
+    sess[s].reserved := sess[s].reserved + sess[s].wlen;
+    sess[s].aborted_hold := sess[s].aborted_hold + sess[s].wlen;
+    sess[s].waiting := false;
+    undefine sess[s].wseq;
+    undefine sess[s].wlen;
+    undefine sess[s].worder;
   end;
 endruleset;
 
@@ -297,16 +347,24 @@ begin
   s := pipe[0].sess;
   assert pipe_fill = 1 "a frame allocated behind a frame that was then aborted";
   assert sess[s].snd_nxt = pipe[0].seq + pipe[0].len "range returned after a later allocation";
-  sess[s].snd_nxt := pipe[0].seq;
-  sess[s].reserved := sess[s].reserved + pipe[0].len;
-  sess[s].aborted_hold := sess[s].aborted_hold + pipe[0].len;
+  if pipe[0].order.mode = ABORTABLE & pipe[0].order.vstate = PENDING then
+    assert !sess[s].waiting "a second kept order in one session";
+    sess[s].waiting := true;
+    sess[s].wseq := pipe[0].seq;
+    sess[s].wlen := pipe[0].len;
+    sess[s].worder := pipe[0].order;
+  else
+    sess[s].snd_nxt := pipe[0].seq;
+    sess[s].reserved := sess[s].reserved + pipe[0].len;
+    sess[s].aborted_hold := sess[s].aborted_hold + pipe[0].len;
+  endif;
   retire();
 end;
 
 rule "quiescent"
   pipe_fill = 0
   & forall s: sess_t do
-      sess[s].accepted = NORD & sess[s].fill = 0 & sess[s].host = DONE
+      sess[s].accepted = NORD & sess[s].fill = 0 & sess[s].host = DONE & !sess[s].waiting
       & sess[s].aborted_hold = 0 & sess[s].snd_una = sess[s].rcv_nxt
     end
 ==>
@@ -327,6 +385,10 @@ begin
     undefine sess[s].host_other_port;
     sess[s].rcv_nxt := 0;
     sess[s].last_id := 0;
+    sess[s].waiting := false;
+    undefine sess[s].wseq;
+    undefine sess[s].wlen;
+    undefine sess[s].worder;
   endfor;
   pipe_fill := 0;
   undefine pipe;

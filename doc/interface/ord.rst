@@ -62,6 +62,8 @@ either rate, so the abort of a frame is settled before the next frame of its por
 
 When a port can start, it picks, in this order:
 
+#. An order to be sent again after an abort for a pending trigger state (see Abort) once it is
+   released.
 #. The oldest released order among the heads of the session queues of the port. Orders are
    aged by the cycle and lane in which they left risk.
 #. An order arriving in this cycle on risk.order whose session is enabled, has a committed
@@ -79,7 +81,12 @@ TX word width of the port (28.875 cycles for 256 bytes at 25G).
 
 An abortable order at the head of its queue whose trigger state is VSTATE_BAD is dropped in a
 cycle in which its port starts no order frame. risk.queue_pop of a session pulses in the cycle
-in which one of its orders starts, bypasses its queue or is dropped.
+in which one of its orders first starts, bypasses its queue or is dropped from it.
+
+While an order waits to be sent again, its session is held: no order of the session starts,
+bypasses its queue or is dropped from it, and no session host frame of the session starts,
+until the order has been sent again or dropped. A held session host frame also holds back the
+host frames stored after it on its port. The other sessions of the port are not held.
 
 Trigger verdict state
 ^^^^^^^^^^^^^^^^^^^^^
@@ -143,7 +150,8 @@ carried trig_frame, and r, the value of rxinfo.rx_bytes in cycle A - 1. The earl
     S = A + max(2, ceil((c x R + 640 K) / 640) - D),  R = max(0, F - r)
 
 with L, W and the form of D taken from the template and the order port rate and mode in the cycle
-of the start. The order is released from cycle S, or from V + 2 if its trigger state becomes
+of the start. F is the end of a frame that carries nothing after its IPv4 datagram but padding.
+The order is released from cycle S, or from V + 2 if its trigger state becomes
 VSTATE_GOOD by a verdict on rxinfo.verdict in a cycle V before that, and starts as soon as its
 port picks it.
 
@@ -229,7 +237,8 @@ An RX word takes one cycle, so no division is needed, and k is found by comparin
 multiples of 76. The rule takes its inputs three cycles before the arrival because the
 computation is pipelined over three cycles. A later codeword with the full 80 blocks, or a
 terminate in the block of the last FCS byte, only makes the aim later than needed, so for a good
-frame on clean codewords PENDING_ABORTS stays at zero. A port in RS-FEC mode whose
+frame on clean codewords that carries nothing after its IPv4 datagram but padding PENDING_ABORTS
+stays at zero. A port in RS-FEC mode whose
 trigger frame end or codeword position is not known in cycle A - 3 (rxinfo.cw with ``fec``
 clear) waits for its trigger state. Feed ports without RS-FEC use the rule above unchanged.
 
@@ -281,14 +290,18 @@ A session frame takes SND_NXT and the IPv4 ID of its session in its start cycle.
 advances by the TCP payload length and the IPv4 ID by one, both visible from the next cycle.
 risk.tx_start of the order port is valid in the start cycle with the session, the payload length
 and, for a host frame, host set. The payload length of a template must equal the ORDER_BYTES that
-risk holds for the session. Sequence numbers are modulo 2^32 and IPv4 IDs modulo 2^16.
+risk holds for the session. Sequence numbers are modulo 2^32 and IPv4 IDs modulo 2^16. An order
+sent again after a pending-verdict abort takes no new range and gives no risk.tx_start, because
+risk released its bytes at the first start.
 
 When the frame ends with tx.end_aborted, SND_NXT goes back by the payload length and the IPv4 ID
 by one, both visible from the cycle after end_commit. Only an abortable frame can end this way,
 and the next frame of the port starts only after that cycle, so the returned range is always the
-last one allocated on the port. A session host frame always leaves on its session's own order
-port (see Host frames), so the sequence space of a session stays contiguous across orders, host
-frames and aborts.
+last one allocated on the port. A frame aborted for a pending trigger state keeps its range
+instead until its order is sent again with it or dropped (see Abort). Its session allocates
+nothing meanwhile, so the range returned at the drop is the last one of its session. A session
+host frame always leaves on its session's own order port (see Host frames), so the sequence
+space of a session stays contiguous across orders, host frames and aborts.
 
 Abort
 ^^^^^
@@ -300,8 +313,11 @@ end_commit cycle:
   S + 2 for a frame that starts in cycle S with VSTATE_BAD, for immediate and abortable orders
   alike,
 * from cycle T + 1 + D (as under Abortable release) for an abortable order whose state is still
-  VSTATE_PENDING in cycle T + D. Such a frame is counted in PENDING_ABORTS of the port. The
-  release rule makes this impossible for a good trigger frame received within 100 ppm.
+  VSTATE_PENDING in cycle T + D (a pending-verdict abort). Such a frame is counted in
+  PENDING_ABORTS of the port. For a good trigger frame received within 100 ppm this happens only
+  when the frame carries bytes after its IPv4 datagram, because its verdict then comes their
+  line time later than the release rule takes, or on an RS-FEC feed port its settle event comes
+  a codeword later when these bytes move the terminate into the next codeword.
 
 pcs_tx aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V
 aborts a frame whose end_commit comes in V + 3 or later. An immediate order is never delayed by
@@ -314,6 +330,24 @@ pcs_tx samples tx.abort_req for whichever frame has its last FCS block waiting. 
 frame started behind a frame that can no longer be aborted, its request is therefore held back
 until the cycle after the end_commit of that earlier frame. Its own last FCS block comes at least
 eight blocks later, so the delay never costs an abort.
+
+A frame that ends with end_aborted after a pending-verdict abort does not end its order. The
+order keeps its sequence range and IPv4 ID and waits, holding its session (see Scheduling),
+for its trigger state to leave VSTATE_PENDING:
+
+* When the state becomes VSTATE_GOOD by a verdict or settle event in cycle V, the order is
+  released from V + 2 and sent again whole with the same sequence number, IPv4 ID and order
+  fields. The template, ACK and WINDOW are those of the new start cycle, as for any frame. The
+  state is good in that cycle, so the frame can no longer be aborted.
+* When the state becomes VSTATE_BAD in cycle V, the order is dropped in a cycle from V + 2 on in
+  which its port has no end_commit, and its range is returned then (SND_NXT back by the payload
+  length and the IPv4 ID back by one, both visible from the next cycle).
+
+A port takes its kept orders one at a time and a drop first, so an order that becomes final
+while another kept order of its port is sent again or dropped waits up to two cycles more.
+
+Every other aborted frame, for example one whose bad verdict came before cycle T + D, ends its
+order at its end_commit.
 
 Frame contents
 ^^^^^^^^^^^^^^
@@ -652,9 +686,11 @@ Order log
 
 When an order has ended, dzh_ord sends its copy record and then its status record on
 hostq.log_beat, back to back with no other beat in between. Both records use tkeep all ones and
-set tlast on their last beat. An order has ended when its frame has passed end_commit with
-end_aborted, when its frame has passed end_commit and its trigger state is no longer
-VSTATE_PENDING, or when it was dropped from its queue. The status is:
+set tlast on their last beat. An order has ended when its frame has passed end_commit whole and
+its trigger state is no longer VSTATE_PENDING, when its frame has passed end_commit with
+end_aborted other than after a pending-verdict abort, when it was dropped after such an abort
+(see Abort), or when it was dropped from its queue. An order that is sent again is logged once,
+after the end_commit of the resend. The status is:
 
 .. list-table::
    :header-rows: 1
@@ -663,19 +699,22 @@ VSTATE_PENDING, or when it was dropped from its queue. The status is:
    * - Status
      - Condition
    * - TXS_ABORTED
-     - The frame ended with end_aborted, or the order was dropped from its queue.
+     - The frame ended with end_aborted and was not sent again, or the order was dropped from its
+       queue.
    * - TXS_UNCONFIRMED
      - The frame was sent whole and its trigger state is VSTATE_BAD.
    * - TXS_SENT
      - The frame was sent whole and its trigger state is VSTATE_GOOD.
 
-Each order port holds eight ended or sending orders whose records have not yet been taken by the
-log, in start order. In any cycle the log takes the oldest ended order of every port into a
-backlog of eight orders per port, and it sends the records from the backlogs one order at a time,
-taking the ports in turn, with a beat in every cycle while an order waits. An order takes seven
-beats, so the log carries one order every seven cycles over all order ports. Because the hold and
-the backlog of a port together have room for all LOG_ORDERS orders that risk can have reserved, an
-order start never waits for the log.
+Each order port holds eight orders, from their first start until the log takes their records,
+in start order. An order waiting to be sent again keeps its place. In any cycle the log takes
+the oldest order of every port into a backlog of eight orders per port if it has ended, and it
+sends the records from the backlogs one order at a time, taking the ports in turn, with a beat in
+every cycle while an order waits. An order takes seven beats, so the log carries one order every
+seven cycles over all order ports. The hold and the backlog of a port together have room for all
+LOG_ORDERS orders that risk can have reserved. An order start therefore waits for the log only
+when the oldest order in the hold of its port has not ended and seven later orders of the port
+have started or been dropped from their queues.
 
 .. list-table:: Copy record (5 beats)
    :header-rows: 1
@@ -710,10 +749,10 @@ order start never waits for the log.
      - order_id
    * - 1
      - 31:0
-     - TCP sequence number (zero for a dropped order)
+     - TCP sequence number (zero for an order dropped from its queue)
    * - 1
      - 47:32
-     - IPv4 ID (zero for a dropped order)
+     - IPv4 ID (zero for an order dropped from its queue)
    * - 1
      - 63:48
      - TCP payload length
@@ -760,8 +799,8 @@ order start never waits for the log.
      - order_id
    * - 1
      - 63:0
-     - ts.tx_ts of the port at end_commit, which holds the time of the frame's start_commit
-       (zero for a dropped order)
+     - ts.tx_ts of the port at the last end_commit of the order, which holds the time of that
+       frame's start_commit (zero for an order dropped from its queue)
 
 Bits not listed are zero.
 

@@ -28,8 +28,7 @@ module dzh_ord_chk
     input logic         [      NUM_SESSIONS-1:0]      session_held,
     input logic         [         SESSION_W-1:0]      alloc_session,
     input logic         [$clog2(LOG_HOLD)-1:0]        open_hold_index,
-    input logic         [$clog2(LOG_HOLD)-1:0]        resend_index,
-    input logic         [$clog2(LOG_HOLD)-1:0]        drop_index,
+    input logic         [$clog2(LOG_HOLD)-1:0]        kept_index,
 
     // release of abortable orders and their trigger state
     input logic                                    start_order,
@@ -160,12 +159,12 @@ module dzh_ord_chk
 
   a_resend_kept_range :
   assert property (@(posedge clk) disable iff (rst)
-      start_resend |-> !alloc_valid && start_seq == kept_seq[resend_index] &&
+      start_resend |-> !alloc_valid && start_seq == kept_seq[kept_index] &&
       start_entry.vstate == VSTATE_GOOD);
 
   a_drop_returns_kept :
   assert property (@(posedge clk) disable iff (rst)
-      drop_resend |-> return_valid && return_seq == kept_seq[drop_index] && !tx_end_commit);
+      drop_resend |-> return_valid && return_seq == kept_seq[kept_index] && !tx_end_commit);
 
   a_held_no_alloc :
   assert property (@(posedge clk) disable iff (rst)

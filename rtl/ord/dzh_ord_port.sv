@@ -124,12 +124,11 @@ module dzh_ord_port
   logic                           drop_resend;
   logic        [NUM_SESSIONS-1:0] session_held;
   logic        [    LOG_HOLD-1:0] resend_wait;
-  logic                           resend_valid_q;
-  logic        [      HOLD_W-1:0] resend_index_q;
-  hold_entry_t                    resend_q;
-  logic                           drop_valid_q;
-  logic        [      HOLD_W-1:0] drop_index_q;
-  hold_entry_t                    drop_q;
+  logic                           resend_ready;
+  logic                           kept_valid_q;
+  logic                           kept_bad_q;
+  logic        [      HOLD_W-1:0] kept_index_q;
+  hold_entry_t                    kept_q;
 
   // frames started and not yet past end_commit, oldest first
   typedef struct packed {
@@ -212,10 +211,10 @@ module dzh_ord_port
     end
 
     // a resend needs no hold room, because it keeps the hold entry of its first start
-    assign start_resend = can_start && resend_valid_q;
-    assign start_head = can_start && hold_room && oldest != '0 && !resend_valid_q;
+    assign start_resend = can_start && resend_ready;
+    assign start_head = can_start && hold_room && oldest != '0 && !resend_ready;
     assign start_lane = can_start && hold_room && oldest == '0 && bypass_free != '0 &&
-        !resend_valid_q;
+        !resend_ready;
     assign drop_head = !start_head && !start_lane && !start_resend && hold_room && drop_free != '0;
   end else begin : g_no_choose
     assign head_session = '0;
@@ -227,7 +226,7 @@ module dzh_ord_port
     assign drop_head = 1'b0;
 
     logic unused_resend;
-    assign unused_resend = ^{resend_valid_q, lane_order};
+    assign unused_resend = ^{resend_ready, lane_order};
   end
 
   // feed ports never hold a session frame, because txi discards one that names a feed port
@@ -239,11 +238,11 @@ module dzh_ord_port
 
   assign start_order = start_resend || start_head || start_lane;
   assign start_host = can_start && !start_order && host_ready && host_beat_valid && !host_held;
-  assign start_session = start_resend ? resend_q.session : start_head ? head_session :
+  assign start_session = start_resend ? kept_q.session : start_head ? head_session :
       start_host ? host_desc.session : lane_order[lane].dec.session;
 
   // one queue head select serves the start and the drop of a head
-  assign start_entry = start_resend ? resend_q.entry :
+  assign start_entry = start_resend ? kept_q.entry :
       start_lane ? lane_entry[lane].entry : head_entry[pop_session].entry;
 
   assign pop_valid = start_head || drop_head;
@@ -265,10 +264,10 @@ module dzh_ord_port
 
   always_comb begin
     start_value = '0;
-    start_value[F_SEQ] = start_resend ? resend_q.seq : snd_nxt[start_session];
+    start_value[F_SEQ] = start_resend ? kept_q.seq : snd_nxt[start_session];
     start_value[F_ACK] = ack[start_session];
     start_value[F_WINDOW] = 32'(window[start_session]);
-    start_value[F_IPID] = 32'(start_resend ? resend_q.ipid : ipid[start_session]);
+    start_value[F_IPID] = 32'(start_resend ? kept_q.ipid : ipid[start_session]);
     start_value[F_PRICE] = start_entry.price;
     start_value[F_QTY] = start_entry.qty;
     start_value[F_SIDE] = 32'((start_entry.side == SIDE_SELL) ? start_fmt.sell_byte :
@@ -300,9 +299,9 @@ module dzh_ord_port
     start_frame.order = start_order;
     start_frame.session_frame = start_order || host_session;
     start_frame.session = start_session;
-    start_frame.bytes = start_resend ? resend_q.bytes :
+    start_frame.bytes = start_resend ? kept_q.bytes :
         start_order ? tmpl_bytes[start_session] : host_desc.bytes;
-    start_frame.hold_index = start_resend ? resend_index_q : hold_write;
+    start_frame.hold_index = start_resend ? kept_index_q : hold_write;
   end
 
   always_ff @(posedge clk) begin
@@ -363,10 +362,10 @@ module dzh_ord_port
   assign keep_range = open_frame[0].abortable && pending_abort;
   assign return_valid = ORDER && ((open_pop && tx_end_aborted && open_frame[0].session_frame &&
       !keep_range) || drop_resend);
-  assign return_session = drop_resend ? drop_q.session : open_frame[0].session;
-  assign return_seq = drop_resend ? drop_q.seq :
+  assign return_session = drop_resend ? kept_q.session : open_frame[0].session;
+  assign return_seq = drop_resend ? kept_q.seq :
       snd_nxt[open_frame[0].session] - 32'(open_frame[0].bytes);
-  assign return_ipid = drop_resend ? drop_q.ipid : ipid[open_frame[0].session] - 16'd1;
+  assign return_ipid = drop_resend ? kept_q.ipid : ipid[open_frame[0].session] - 16'd1;
 
   always_comb begin
     tx_start = '0;
@@ -398,16 +397,16 @@ module dzh_ord_port
   // checksum parts of a resend with the sequence number and IPv4 ID it keeps
   field_map_t resend_map;
 
-  assign resend_map = tmpl_fmt[resend_q.session].map;
+  assign resend_map = tmpl_fmt[kept_q.session].map;
   assign resend_ip_csum = ~fold(
-      24'(tmpl_ip_sum[resend_q.session]) + 24'(field_sum(resend_map[F_IPID], 2, 32'(resend_q.ipid)))
+      24'(tmpl_ip_sum[kept_q.session]) + 24'(field_sum(resend_map[F_IPID], 2, 32'(kept_q.ipid)))
   );
-  assign resend_tcp_part = 20'(tmpl_tcp_sum[resend_q.session]) + 20'(field_sum(
-      resend_map[F_SEQ], 4, resend_q.seq
+  assign resend_tcp_part = 20'(tmpl_tcp_sum[kept_q.session]) + 20'(field_sum(
+      resend_map[F_SEQ], 4, kept_q.seq
   )) + 20'(field_sum(
-      resend_map[F_ACK], 4, ack[resend_q.session]
+      resend_map[F_ACK], 4, ack[kept_q.session]
   )) + 20'(field_sum(
-      resend_map[F_WINDOW], 2, 32'(window[resend_q.session])
+      resend_map[F_WINDOW], 2, 32'(window[kept_q.session])
   ));
 
   always_ff @(posedge clk) begin
@@ -628,7 +627,7 @@ module dzh_ord_port
       hold[open_frame[0].hold_index].tx_ts   <= tx_ts;
     end
     if (drop_resend) begin
-      hold[drop_index_q].ended <= 1'b1;
+      hold[kept_index_q].ended <= 1'b1;
     end
   end
 
@@ -636,66 +635,65 @@ module dzh_ord_port
 
   // A kept order is sent again once its trigger state is good and dropped once it is bad. The
   // choice is registered from the hold, so a state set by a verdict in cycle V starts the resend
-  // in V + 2 at the earliest. A registered choice is withdrawn for one cycle after it was taken.
-  logic              resend_found;
-  logic [HOLD_W-1:0] resend_found_index;
-  logic              drop_found;
-  logic [HOLD_W-1:0] drop_found_index;
+  // or the drop in V + 2 at the earliest, and a drop goes first. A registered choice is withdrawn
+  // for one cycle after it was taken.
+  logic                     final_found;
+  logic                     final_bad;
+  logic        [HOLD_W-1:0] final_index;
+  hold_entry_t              final_entry;
 
+  // entries are selected by constant index only, so no hold read address depends on hold data
   always_comb begin
-    resend_found = 1'b0;
-    resend_found_index = '0;
-    drop_found = 1'b0;
-    drop_found_index = '0;
+    final_found = 1'b0;
+    final_bad   = 1'b0;
+    final_index = '0;
+    final_entry = hold[0];
     for (int h = LOG_HOLD - 1; h >= 0; h--) begin
       if (resend_wait[h] && hold[h].entry.vstate == VSTATE_GOOD) begin
-        resend_found = 1'b1;
-        resend_found_index = HOLD_W'(h);
+        final_found = 1'b1;
+        final_index = HOLD_W'(h);
+        final_entry = hold[h];
       end
+    end
+    for (int h = LOG_HOLD - 1; h >= 0; h--) begin
       if (resend_wait[h] && hold[h].entry.vstate == VSTATE_BAD) begin
-        drop_found = 1'b1;
-        drop_found_index = HOLD_W'(h);
+        final_found = 1'b1;
+        final_bad   = 1'b1;
+        final_index = HOLD_W'(h);
+        final_entry = hold[h];
       end
     end
   end
 
-  assign drop_resend = ORDER && drop_valid_q && !tx_end_commit;
+  assign resend_ready = kept_valid_q && !kept_bad_q;
+  assign drop_resend  = ORDER && kept_valid_q && kept_bad_q && !tx_end_commit;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      resend_wait <= '0;
+      resend_wait  <= '0;
       session_held <= '0;
-      resend_valid_q <= 1'b0;
-      drop_valid_q <= 1'b0;
+      kept_valid_q <= 1'b0;
     end else begin
       if (ORDER && open_pop && tx_end_aborted && keep_range) begin
         resend_wait[open_frame[0].hold_index] <= 1'b1;
         session_held[SESSION_AW'(open_frame[0].session)] <= 1'b1;
       end
-      if (start_resend) begin
-        resend_wait[resend_index_q] <= 1'b0;
-        session_held[SESSION_AW'(resend_q.session)] <= 1'b0;
+      if (start_resend || drop_resend) begin
+        resend_wait[kept_index_q] <= 1'b0;
+        session_held[SESSION_AW'(kept_q.session)] <= 1'b0;
       end
-      if (drop_resend) begin
-        resend_wait[drop_index_q] <= 1'b0;
-        session_held[SESSION_AW'(drop_q.session)] <= 1'b0;
-      end
-      resend_valid_q <= ORDER && resend_found && !start_resend;
-      drop_valid_q   <= ORDER && drop_found && !drop_resend;
+      kept_valid_q <= ORDER && final_found && !start_resend && !drop_resend;
     end
   end
 
   always_ff @(posedge clk) begin
-    resend_index_q <= resend_found_index;
-    resend_q <= hold[resend_found_index];
-    drop_index_q <= drop_found_index;
-    drop_q <= hold[drop_found_index];
+    kept_bad_q <= final_bad;
+    kept_index_q <= final_index;
+    kept_q <= final_entry;
   end
 
   logic unused_kept;
-  assign unused_kept = ^{resend_q.ended, resend_q.dropped, resend_q.aborted, resend_q.tx_ts,
-                         drop_q.entry, drop_q.bytes, drop_q.ended, drop_q.dropped, drop_q.aborted,
-                         drop_q.tx_ts};
+  assign unused_kept = ^{kept_q.ended, kept_q.dropped, kept_q.aborted, kept_q.tx_ts};
 
   // an abortable order frame is the newest open frame, because nothing starts behind it. It is
   // aborted once its trigger state is bad, and an abortable-mode one also when its state is

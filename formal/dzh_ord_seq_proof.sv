@@ -186,9 +186,9 @@ module dzh_ord_seq_proof
     end
   end
 
-  // the log takes an order only when the port offers one
+  // the log takes an order only once it has ended, a wider rule than the ready of the port
   always_comb begin
-    assume (!log_pop || log_ready);
+    assume (!log_pop || (u_port.hold_count != '0 && u_port.head_hold.ended));
   end
 
   // hold entries between the log read pointer and the write pointer

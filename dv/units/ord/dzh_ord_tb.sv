@@ -2607,7 +2607,7 @@ module dzh_ord_tb;
   int resend_dropped;
   int resend_pending  [NUM_PORTS];
 
-  task automatic resend_case(bit rx_25g, bit tx_25g, bit good, int session);
+  task automatic resend_case(bit rx_25g, bit tx_25g, bit good, int session, bit from_fec = 1'b0);
     trigger_c t;
     trigger_c behind_trigger;
     order_c o;
@@ -2622,14 +2622,39 @@ module dzh_ord_tb;
     wait_idle();
     other_session = session + NUM_ORDER_PORTS;
     port = NUM_FEED_PORTS + sessions[session].order_port;
-    if (port_25g[0] != rx_25g) set_rate(0, rx_25g);
+    if (from_fec && !port_fec[0]) set_fec(0);
+    else if (!from_fec && (port_25g[0] != rx_25g || port_fec[0])) set_rate(0, rx_25g);
     if (port_25g[port] != tx_25g || port_fec[port]) set_rate(port, tx_25g);
     repeat (4) @(posedge clk);
     good_trigger(behind_trigger);
 
-    // about 100 cycles of line time after the end of the IPv4 datagram
+    // about 100 cycles of line time after the end of the IPv4 datagram, which on an rs-fec port
+    // puts the terminate at least one codeword after the one the release aims at
     trailer = rx_25g ? 1000 : 400;
-    t = rx_frame_start(204 + trailer, good, 0.0, trailer);
+    if (from_fec) begin
+      longint verdict_due;
+      longint settle_due;
+      fec_frame(204 + trailer, 0.0, 0, 1'b1, verdict_due, settle_due);
+      t = new();
+      t.port = 0;
+      t.frame = next_frame_id[0];
+      next_frame_id[0] = (next_frame_id[0] + 1) & 32'hffff;
+      t.good = good;
+      t.waiting = 1'b1;
+      t.due = verdict_due;
+      t.settle_at = settle_due;
+      rx_fec[0] = 1'b1;
+      rx_active[0] = 1'b1;
+      rx_length[0] = 204 + trailer;
+      rx_end_ofs[0] = 200;
+      rx_frame[0] = t.frame;
+      rx_end_sent[0] = 1'b0;
+      rx_history[0].delete();
+      triggers[0].push_back(t);
+      trigger_by_id[0][t.frame] = t;
+    end else begin
+      t = rx_frame_start(204 + trailer, good, 0.0, trailer);
+    end
     while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < 100) @(posedge clk);
     o = new_order(session, 1'b1, 0, t.frame);
     o.timed = 1'b1;
@@ -2663,6 +2688,7 @@ module dzh_ord_tb;
       waited++;
     end
     rx_active[0] = 1'b0;
+    rx_fec[0] = 1'b0;
     collect_frames();
     resend_cases++;
     resend_pending[port]++;
@@ -2710,6 +2736,13 @@ module dzh_ord_tb;
           new_template(k % NUM_ORDER_PORTS, (k + rx + tx) % 2 == 0 ? 84 : 101);
           resend_case(1'(rx), 1'(tx), k / NUM_ORDER_PORTS == 0, k % NUM_ORDER_PORTS);
         end
+      end
+    end
+    // triggers from an rs-fec feed port, settled good or cancelled
+    for (int tx = 0; tx < (HAS_25G ? 2 : 0); tx++) begin
+      for (int k = 0; k < 2 * NUM_ORDER_PORTS; k++) begin
+        new_template(k % NUM_ORDER_PORTS, (k + tx) % 2 == 0 ? 84 : 101);
+        resend_case(1'b1, 1'(tx), k / NUM_ORDER_PORTS == 0, k % NUM_ORDER_PORTS, 1'b1);
       end
     end
     $display("pending aborts %0d, sent again %0d, dropped %0d", resend_cases, resend_sent,

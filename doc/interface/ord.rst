@@ -315,9 +315,9 @@ end_commit cycle:
 * from cycle T + 1 + D (as under Abortable release) for an abortable order whose state is still
   VSTATE_PENDING in cycle T + D (a pending-verdict abort). Such a frame is counted in
   PENDING_ABORTS of the port. For a good trigger frame received within 100 ppm this happens only
-  when the frame carries bytes after its IPv4 datagram, because its verdict then comes their
-  line time later than the release rule takes, or on an RS-FEC feed port its settle event comes
-  a codeword later when these bytes move the terminate into the next codeword.
+  when the frame carries bytes after its IPv4 datagram, which delay its verdict by their line
+  time beyond the aim of the release rule, or on an RS-FEC feed port delay its settle event when
+  they put the terminate in a later codeword.
 
 pcs_tx aborts the frame if its last FCS block is still waiting then, so a bad verdict in cycle V
 aborts a frame whose end_commit comes in V + 3 or later. An immediate order is never delayed by

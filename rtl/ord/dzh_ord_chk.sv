@@ -22,13 +22,13 @@ module dzh_ord_chk
     input logic                tx_end_aborted,
 
     // orders kept after an abort for a pending trigger state
-    input logic                                       keep_range,
-    input logic                                       start_resend,
-    input logic                                       drop_resend,
-    input logic         [      NUM_SESSIONS-1:0]      session_held,
-    input logic         [         SESSION_W-1:0]      alloc_session,
-    input logic         [$clog2(LOG_HOLD)-1:0]        open_hold_index,
-    input logic         [$clog2(LOG_HOLD)-1:0]        kept_index,
+    input logic                        keep_range,
+    input logic                        start_resend,
+    input logic                        drop_resend,
+    input logic [    NUM_SESSIONS-1:0] session_held,
+    input logic [       SESSION_W-1:0] alloc_session,
+    input logic [$clog2(LOG_HOLD)-1:0] open_hold_index,
+    input logic [$clog2(LOG_HOLD)-1:0] kept_index,
 
     // release of abortable orders and their trigger state
     input logic                                    start_order,

@@ -507,3 +507,59 @@ built, so the fixes of rows 40 and 41 are not yet in the design.
        with a spread of 3 for an FEC feed port.
      - ``fec_latency_order`` and ``fec_latency_feed`` (a few hundred triggers). The 10,000-trigger
        runs of ``make test-long`` have not finished
+
+Faults found after the release
+------------------------------
+
+Top-level runs at line rate with trailers and fast receive clocks, and a reading of the
+constraints, found the cases below after the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - Four 25G feed ports at +100 ppm carry 64-byte frames of one 6-byte message at the minimum
+       gap. When the FIFO merges entries, the single payload beat of a packet reaches its feed
+       line in the cycle of its own frame's verdict, and a header-only payload in a closing beat
+       reaches it a cycle after the verdict. The new packet record was loaded without that
+       verdict, so a bad packet was shown with no tainted event, and a packet waiting above the
+       expected number was never released and the venue stopped decoding.
+     - critical
+     - The record is loaded with the verdict and settle event of its own cycle and with the
+       verdict of the cycle before. The record RAM, record queue, settle slots, walker, host
+       slow path and order unit were checked for the same pattern and already kept the verdict.
+     - ``feed_first_verdict_bad``, ``feed_first_verdict_hold``, ``feed_first_settle`` and
+       ``feed_first_verdict_early`` (each fails on the old line), ``host_slow_same_cycle`` and
+       ``host_slow_same_cycle_small``, and at the top level ``admit_tainted`` and
+       ``admit_above`` (8,000 frames per port), with 20,000-frame versions in
+       ``make test-long``
+   * - 44
+     - A good trigger frame carries bytes after its IPv4 datagram, as a timestamping switch
+       appends them. The abortable release takes the frame end from the IPv4 total length, so
+       the verdict comes after the aim and the order is aborted for a pending verdict and never
+       sent.
+     - major
+     - The release rule is kept, because it is exact for frames without a trailer. A frame
+       aborted for a pending verdict keeps its sequence range and IPv4 ID and holds its session.
+       The order is sent again whole once its trigger is good, with no second start to risk, and
+       dropped with its range returned once the trigger is bad.
+     - ``ord_resend`` and ``ord_small_resend`` (fail on the old RTL), ``ord_seq_prove``,
+       ``model/order_port.m``, and at the top level ``trailer_f10o25``, ``trailer_f10o10``,
+       ``trailer_f25o25``, ``trailer_bad_fcs``, ``trailer_bad_fcs_f25o25``,
+       ``trailer_host_behind`` and ``trailer_small``
+   * - 45
+     - The constraints put ``core_clk`` and every ``rx_clk`` in asynchronous clock groups, so the
+       read of the FIFO storage on ``core_clk``, which has no synchronizer, and the skew of the
+       Gray pointer bits were never timed.
+     - major
+     - Every path between the domains is held to one core period of data path delay and the
+       pointer paths to half a period, and the synthesis and layout reports give the crossing
+       slacks and the pointer skew.
+     - ``make synth-pcs_rx`` on the large build, and the layout of the small build's dzh_pcs_rx
+       (Synthesis and timing, Clock crossings)

@@ -238,8 +238,10 @@ module dzh_ord_port
 
   assign start_order = start_resend || start_head || start_lane;
   assign start_host = can_start && !start_order && host_ready && host_beat_valid && !host_held;
+  // the host frame's session is selected whenever no order starts, so that the hold check of
+  // start_host stays off the allocation path
   assign start_session = start_resend ? kept_q.session : start_head ? head_session :
-      start_host ? host_desc.session : lane_order[lane].dec.session;
+      start_lane ? lane_order[lane].dec.session : host_desc.session;
 
   // one queue head select serves the start and the drop of a head
   assign start_entry = start_resend ? kept_q.entry :

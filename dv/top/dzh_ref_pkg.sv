@@ -138,6 +138,8 @@ package dzh_ref_pkg;
     bit                 timed;
     bytes_t             frame;
     int                 payload_len;
+    int                 trailer;
+    int                 attempts;
   endclass
 
   class ref_reject;
@@ -1256,6 +1258,7 @@ package dzh_ref_pkg;
       order.trig_port = frame.port;
       order.trig_frame = frame.frame_id;
       order.trig_good = trigger_good(frame);
+      order.trailer = trailer_bytes(frame);
       order.payload_len = accepted_payload(session);
       order.trigger = frame;
       order.timed = timed;
@@ -1283,6 +1286,22 @@ package dzh_ref_pkg;
     function automatic bit trigger_good(tb_frame frame);
       return rx_parse(frame.data, max_frame).verdict == VERDICT_GOOD && !frame.corrupt &&
           !frame.cancel && !frame.errored;
+    endfunction
+
+    // bytes after the IPv4 datagram and the padding to 60 bytes, before the FCS
+    function automatic int trailer_bytes(tb_frame frame);
+      rx_info_t info = rx_parse(frame.data, max_frame);
+      int datagram_end;
+      if (info.reason != PR_FEED || info.cut) return 0;
+      datagram_end = (info.payload_end > 60) ? info.payload_end : 60;
+      return (frame.data.size() - 4 > datagram_end) ? frame.data.size() - 4 - datagram_end : 0;
+    endfunction
+
+    // The release rule counts on the trigger frame ending at its IPv4 length, so an abortable
+    // order of a longer frame may be aborted once for a pending verdict. It keeps its sequence
+    // range and IPv4 ID and is sent again whole once its trigger is good.
+    function automatic bit may_retry(ref_order order);
+      return order.mode == MODE_ABORTABLE && order.trailer > 0 && order.attempts == 0;
     endfunction
 
     // The payload length of the template committed when the order is accepted, 0 before the

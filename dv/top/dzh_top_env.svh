@@ -221,6 +221,7 @@ function automatic bit score_frame(tb_frame frame, bit last_try);
   if (frame.aborted && !last_try && s >= 0 && model.fec_busy() &&
       (model.orders[s].size() == 0 || model.orders[s][0].trig_good))
     return 0;
+  if (frame.aborted && !last_try && s >= 0 && abort_waits_model && !order_known(frame, s)) return 0;
   if (frame.aborted) return score_aborted(frame, s);
   if (raw_expect[frame.port].size() > 0 && same_frame(frame.data, raw_expect[frame.port][0])) begin
     void'(raw_expect[frame.port].pop_front());
@@ -323,6 +324,9 @@ function automatic bit score_aborted(tb_frame frame, int s);
   while (model.orders[s].size() > 1 && model.orders[s][0].mode == MODE_ABORTABLE &&
            !model.orders[s][0].trig_good && !aborted_prefix(frame, model.orders[s][0], s))
   void'(model.orders[s].pop_front());
+  if (model.orders[s].size() > 0 && model.orders[s][0].trig_good &&
+      model.may_retry(model.orders[s][0]) && aborted_prefix(frame, model.orders[s][0], s))
+    return score_retry(frame, model.orders[s][0]);
   if (model.orders[s].size() == 0 || model.orders[s][0].trig_good) begin
     tb_error($sformatf("session %0d: aborted frame, no order with a failed trigger is due: %s", s,
                        hex(frame.data)));
@@ -339,6 +343,7 @@ function automatic bit score_aborted(tb_frame frame, int s);
     break;
   end
   void'(model.orders[s].pop_front());
+  if (model.may_retry(order)) note_trailer_abort(frame, order);
   aborted_orders[order.order_id] = 1;
   sent_seq[order.order_id] = model.snd_nxt[s];
   sent_id[order.order_id] = model.ipid[s];
@@ -346,6 +351,45 @@ function automatic bit score_aborted(tb_frame frame, int s);
   port_aborted[frame.port]++;
   port_orders_sent[frame.port]++;
   return 1;
+endfunction
+
+// An abortable order of a trigger frame that carries bytes after its IPv4 datagram may be aborted
+// once for a pending verdict. It keeps its place, sequence number and IPv4 ID, and its whole
+// frame must follow. With a failed trigger its abort may have been either kind, unless it came
+// before the trigger frame had ended.
+bit abort_waits_model;
+int port_retries[NUM_PORTS];
+int port_trailer_aborts[NUM_PORTS];
+int port_early_aborts[NUM_PORTS];
+longint retry_edge[int];
+
+function automatic bit score_retry(tb_frame frame, ref_order order);
+  order.attempts++;
+  retry_edge[order.order_id] = frame.start_edge;
+  port_retries[frame.port]++;
+  port_aborted[frame.port]++;
+  port_orders_sent[frame.port]++;
+  if (verbose)
+    $display("order %0d aborted for a pending verdict: session %0d start edge %0d",
+             order.order_id, order.session, frame.start_edge);
+  return 1;
+endfunction
+
+function automatic void note_trailer_abort(tb_frame frame, ref_order order);
+  tb_frame trigger = order.trigger;
+  port_trailer_aborts[frame.port]++;
+  if (trigger != null && trigger.byte_time.size() == trigger.data.size() &&
+      frame.end_edge < edge_after(trigger.byte_time[trigger.data.size()-1]))
+    port_early_aborts[frame.port]++;
+endfunction
+
+// an aborted frame whose token names an order the model has not yet accepted
+function automatic bit order_known(tb_frame frame, int s);
+  int token;
+  if (!model.templates[s].field[TF_TOKEN][7]) return 1;
+  token = model.templates[s].field[TF_TOKEN][6:0];
+  if (frame.data.size() < token + 4) return 1;
+  return int'(get_be(frame.data, token, 4)) < model.all_orders.size();
 endfunction
 
 function automatic bit aborted_prefix(tb_frame frame, ref_order order, int s);
@@ -390,8 +434,16 @@ task automatic check_abort_rules();
     if (tx_c49_lost[p] > 0)
       $display("port %0d: %0d start blocks refused by the receive process", p, tx_c49_lost[p]);
     reg_read(port_addr(8'(p), ORD_PORT_PENDING_ABORTS), pending);
-    if (pending != 0)
-      tb_error($sformatf("port %0d: PENDING_ABORTS reads %0d, expected 0", p, pending));
+    if (port_trailer_aborts[p] == 0 && pending != port_retries[p])
+      tb_error($sformatf("port %0d: PENDING_ABORTS reads %0d, expected %0d", p, pending,
+                         port_retries[p]));
+    else if (pending < port_retries[p] + port_early_aborts[p] ||
+             pending > port_retries[p] + port_trailer_aborts[p])
+      tb_error($sformatf(
+               "port %0d: PENDING_ABORTS reads %0d, expected %0d to %0d (%0d sent again, %0d of %0d aborts of failed triggers with a trailer before the trigger ended)",
+               p, pending, port_retries[p] + port_early_aborts[p],
+               port_retries[p] + port_trailer_aborts[p], port_retries[p], port_early_aborts[p],
+               port_trailer_aborts[p]));
   end
 endtask
 
@@ -1319,6 +1371,10 @@ function automatic void restart_scoreboard();
   foreach (port_orders_sent[p]) port_orders_sent[p] = 0;
   foreach (port_host_sent[p]) port_host_sent[p] = 0;
   foreach (port_aborted[p]) port_aborted[p] = 0;
+  foreach (port_retries[p]) port_retries[p] = 0;
+  foreach (port_trailer_aborts[p]) port_trailer_aborts[p] = 0;
+  foreach (port_early_aborts[p]) port_early_aborts[p] = 0;
+  retry_edge.delete();
   foreach (raw_expect[p]) raw_expect[p].delete();
   aborted_orders.delete();
   sent_seq.delete();

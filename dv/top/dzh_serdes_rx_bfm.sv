@@ -58,6 +58,19 @@ module dzh_serdes_rx_bfm
   longint          gray_edge;
   longint          gray_sync    [2];
 
+  // read cycle of every byte, preamble included, and of the end of each frame, by frame id,
+  // kept only when a test asks for them
+  class entry_frames;
+    tb_frame owners[$];
+    tb_frame ended;
+  endclass
+
+  bit              keep_reads;
+  entry_frames     entry_info   [$];
+  tb_frame         last_byte_owner;
+  longint          byte_reads   [int][$];
+  longint          end_reads    [int];
+
   // words handed to the port, for the check at the sampling edge
   logic   [SERDES_W-1:0] driven_words [$];
   realtime               driven_times [$];
@@ -485,10 +498,12 @@ module dzh_serdes_rx_bfm
       bit counted = entry_event.pop_front();
       tb_frame starts = entry_starts.pop_front();
       bit empty = bytes == 0 && !ends && !counted && starts == null;
+      entry_frames info = entry_info.pop_front();
 
       // an empty entry is deleted at a fill of 6, and any entry is dropped when full
       if (fill < 8 && !(fill >= 6 && empty)) begin
         longint visible = core_edge_after(now_fs) + 2;
+        bit merged = last_open && visible <= last_read && starts == null && last_bytes + bytes <= 16;
         written++;
         if (last_open && visible <= last_read && starts == null && last_bytes + bytes <= 16) begin
           last_open = 0;
@@ -502,6 +517,7 @@ module dzh_serdes_rx_bfm
           if (starts != null) starts.sof_cycle = last_read;
           last_open = !ends || starts != null;
         end
+        if (keep_reads) note_reads(info, head, !merged && starts != null && ends);
         read_done.push_back(last_read);
       end
     end
@@ -519,6 +535,19 @@ module dzh_serdes_rx_bfm
       if (gray_count < read_count) gray_count++;
     end
     gray_sync[0] = gray_count;
+  endfunction
+
+  // An entry with an end and a start is read over two cycles, the old frame's bytes first.
+  function automatic void note_reads(entry_frames info, int head, bit split);
+    longint first_part = split ? last_read - 1 : last_read;
+    foreach (info.owners[k]) byte_reads[info.owners[k].id].push_back(split && k >= head ? last_read : first_part);
+    if (info.ended != null) end_reads[info.ended.id] = first_part;
+  endfunction
+
+  function automatic longint read_cycle(int id, int index);
+    if (index < 0) return end_reads.exists(id) ? end_reads[id] : -1;
+    if (!byte_reads.exists(id) || index >= byte_reads[id].size()) return -1;
+    return byte_reads[id][index];
   endfunction
 
   function automatic void next_char(output bit ctrl, output byte unsigned value, output int index);
@@ -728,6 +757,7 @@ module dzh_serdes_rx_bfm
         entry_event[i] = 0;
         entry_starts[i] = null;
       end
+      foreach (entry_info[i]) entry_info[i] = new();
     end else begin
       rst <= 0;
     end
@@ -791,9 +821,15 @@ module dzh_serdes_rx_bfm
       automatic bit ends = 0;
       automatic bit counted = 0;
       automatic tb_frame starts = null;
+      automatic entry_frames info = new();
       while (mark_bits.size() > 0 && mark_bits[0] < width) begin
         automatic int kind = mark_kinds.pop_front();
         automatic tb_frame owner = mark_frames.pop_front();
+        if (kind == MARK_BYTE) begin
+          info.owners.push_back(owner);
+          last_byte_owner = owner;
+        end
+        if (kind == MARK_END) info.ended = last_byte_owner;
         void'(mark_bits.pop_front());
         case (kind)
           MARK_BYTE: bytes++;
@@ -811,6 +847,7 @@ module dzh_serdes_rx_bfm
       entry_ends.push_back(ends);
       entry_event.push_back(counted);
       entry_starts.push_back(starts);
+      entry_info.push_back(info);
     end
   end
 

@@ -258,6 +258,7 @@ module dzh_top_tb;
   `include "dzh_top_tests_large.svh"
   `include "dzh_top_tests_abort.svh"
   `include "dzh_top_tests_verdict.svh"
+  `include "dzh_top_tests_admit.svh"
   `include "dzh_top_tests.svh"
   `include "dzh_top_tests_25g.svh"
   `include "dzh_top_tests_restart.svh"

@@ -880,7 +880,8 @@ initial begin
     else if (is_hostframe_test(test_name)) run_hostframe_test(test_name);
     else if (is_fec_test(test_name)) run_fec_test(test_name);
     else if (is_fec_cancel_test(test_name)) run_fec_cancel_test(test_name);
-    else if (is_fec_replay_test(test_name)) run_fec_replay_test(test_name); else begin
+    else if (is_fec_replay_test(test_name)) run_fec_replay_test(test_name);
+    else if (is_admit_test(test_name)) run_admit_test(test_name); else begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
       $finish;

@@ -111,9 +111,24 @@ function automatic string admit_shape(tb_frame frame);
   return $sformatf("payload %0d, terminate %0d", last - first, term - last);
 endfunction
 
-task automatic admit_report_shapes();
+// The first payload beat leaves dzh_parse 3 cycles after its line beat and the verdict 2 cycles
+// after the line beat with the terminate, so the two reach the feed in one cycle when the
+// terminate is read one cycle after the first payload byte.
+function automatic bit admit_same_cycle(tb_frame frame);
+  longint first = admit_read(frame.port, frame.id, ADMIT_FIRST_BYTE);
+  longint term = admit_read(frame.port, frame.id, -1);
+  return first >= 0 && term == first + 1;
+endfunction
+
+task automatic admit_report_shapes(input bit above);
+  int hits = 0;
   for (int p = 0; p < NUM_FEED_PORTS; p += 2) begin
     int shapes[string];
+    int same[2] = '{0, 0};
+    foreach (admit_sent[p][i]) if (admit_same_cycle(admit_sent[p][i])) same[i%2]++;
+    $display("ADMIT port %0d: first payload beat and verdict in one cycle for %0d even and %0d odd packets of %0d",
+             p, same[0], same[1], admit_sent[p].size());
+    hits += above ? same[0] + same[1] : same[1];
     foreach (admit_sent[p][i]) begin
       string shape = admit_shape(admit_sent[p][i]);
       if (shapes.exists(shape)) shapes[shape]++;
@@ -129,6 +144,9 @@ task automatic admit_report_shapes();
                  admit_sent[p][i].frame_id, (i % 2 == 1) ? "odd" : "even", shape);
     end
   end
+  if (hits == 0)
+    tb_error($sformatf("no %0s packet had its first payload beat and its verdict in one cycle",
+                       above ? "" : "bad"));
 endtask
 
 // feed events of one kind per venue, as sets, so that a missing event names its frame
@@ -163,7 +181,7 @@ task automatic test_admit(input bit above);
   int frames;
   realtime start;
   realtime offset = CORE_PERIOD * line_cycles(60, 0) / 2.0;
-  if (!$value$plusargs("frames=%d", frames)) frames = 4000;
+  if (!$value$plusargs("frames=%d", frames)) frames = 8000;
   admit_setup();
   if (above)
     for (int v = 0; v < NUM_VENUES; v++) begin
@@ -196,7 +214,7 @@ task automatic test_admit(input bit above);
       tb_error($sformatf("venue %0d: the model makes %0d decisions, the case needs %0d", v,
                          model.decisions[v], decide));
   end
-  admit_report_shapes();
+  admit_report_shapes(above);
   admit_missing_events(above ? FEV_GAP : FEV_TAINTED);
 endtask
 

@@ -475,13 +475,15 @@ Murphi models
        as the frame before it can no longer be aborted (a host frame, or an order stamped good
        before it started), while that frame's last block still waits, and otherwise only after
        that block has committed. At its last block an abortable order whose state is not good is
-       aborted, and so is an immediate order whose state is bad. An abortable order whose state
+       aborted, and so is an immediate order whose state is bad. An abortable order aborted
+       while its state is pending keeps its range and holds its session, and is sent again with
+       that range once its state is good, or dropped and its range returned once it is bad. An abortable order whose state
        turns bad before its release is dropped from its queue. A session host frame whose descriptor names the
        other order port is refused. Checked: no frame has been allocated behind a frame that
        is aborted, an abort returns the range last allocated to its session, the exchange sees
        each session's sequence numbers with no hole or overlap, orders of a session arrive in
        trigger order, no abortable order leaves whole without a good verdict, no byte goes
-       beyond the peer window, and nothing deadlocks. 1,554,136 states in 59 s.
+       beyond the peer window, and nothing deadlocks. 2,095,138 states in 12 s on eight threads.
      - Byte lengths (sequence numbers count frames in units), two orders per session and a
        queue of two rather than four entries, raw host frames, the second order port (a misdirected session host frame is refused at
        its reservation, so its allocation there is not modelled), the IPv4 ID, which follows

@@ -200,7 +200,12 @@ The abortable-mode tests add these checks to the end of every test, apart from t
 * The TX monitor runs the receive state machine of IEEE 802.3 clause 49 on every port. A start
   block that follows an error block is refused and its frame is lost, and a lost frame with a
   valid FCS fails the test, naming the log status of its order.
-* PENDING_ABORTS of every order port reads zero.
+* PENDING_ABORTS of every order port reads zero when no trigger frame carries bytes after its
+  IPv4 datagram. With such trailers, an aborted frame of an abortable order whose trigger is
+  good is taken once as an attempt, the order keeps its sequence number and IPv4 ID and its
+  whole frame must follow, and PENDING_ABORTS must equal the attempts taken. For a failed
+  trigger with a trailer an abort may count as pending or not, so the count may lie between the
+  attempts taken and the attempts plus those aborts.
 
 ``dv/scripts/check_tx.py`` reads every frame with tshark with FCS, IPv4 and TCP checksum
 validation on, checks the FCS again with Python's ``zlib.crc32``, and checks TCP sequence
@@ -439,6 +444,21 @@ Tests
      - A hand-made block stream forced onto a feed port's TX word. The monitor must take whole
        frames, place the error block of an aborted frame, and lose the frame whose start block
        follows an error block directly.
+   * - ``trailer_f10o25``, ``trailer_f10o10``, ``trailer_f25o25``, ``trailer_small``
+     - large, small
+     - 40 good trigger frames of one trade message each, whose UDP datagram is followed by 0 to
+       600 random bytes before the FCS, 12 to 51 bytes apart, with every session abortable on
+       both order ports. Every order must leave whole exactly once with the sequence number and
+       IPv4 ID that the model gives, after at most one aborted attempt, and PENDING_ABORTS must
+       count the attempts.
+   * - ``trailer_bad_fcs``, ``trailer_bad_fcs_f25o25``
+     - large
+     - The same with 30 % of the trigger frames failing FCS. Their orders must never leave with a
+       valid FCS and are logged TXS_ABORTED.
+   * - ``trailer_host_behind``
+     - large
+     - Session host frames offered behind orders of trigger frames with 600-byte trailers. Each
+       must leave after the whole frame of the order before it, next in sequence.
    * - ``large25_main``
      - large
      - The main path at every pairing of feed and order port rates (10G or 25G each), set by
@@ -541,6 +561,15 @@ Tests
      - large
      - The cases of ``top_restart_cut_p100`` with both lines at 25G and every RX clock at -100
        ppm.
+   * - ``admit_tainted``, ``admit_above``
+     - large
+     - Line A of both venues at 25G and +100 ppm, 8,000 64-byte frames per port at the minimum
+       gap, each with one 6-byte message, so that merged FIFO entries bring a packet's single
+       payload beat and its verdict to the feed in one cycle. In ``admit_tainted`` every other
+       FCS is bad and every tainted event must come as the model predicts. In ``admit_above``
+       every packet starts one number above the expected number with HOLD at 2, so every packet
+       waits for its own good verdict, and every gap event and decision must come as predicted.
+       ``make test-long`` runs 20,000 frames per port.
    * - ``verdict_b_lead``
      - large
      - A packet on line B that waits above the expected number while 70 more packets of its line

@@ -184,7 +184,7 @@ in the small build. pcs_tx changes its mode only at a frame boundary, so a frame
 the few cycles between the write and that boundary can be released for the wrong mode.
 
 RS-FEC feed ports
-'''''''''''''''''
+"""""""""""""""""
 
 When the trigger port is in RS-FEC mode (its copy of RATE and FEC both set), a good verdict waits
 for the settle event of the codeword that holds the terminate block of the frame, so the release
@@ -243,7 +243,7 @@ trigger frame end or codeword position is not known in cycle A - 3 (rxinfo.cw wi
 clear) waits for its trigger state. Feed ports without RS-FEC use the rule above unchanged.
 
 Untimed orders
-''''''''''''''
+""""""""""""""
 
 An order whose trigger frame end is not known waits for its trigger state to leave
 VSTATE_PENDING. An order whose state is VSTATE_GOOD when it is taken in cycle A, as it arrived

@@ -1804,6 +1804,18 @@ The detailed router left 10,855 violations after its first pass and none after i
 extracted parasitics the setup slack of that path is 80.1 ps at WC, and the block meets every
 sign-off criterion. The run took 107.4 minutes and 16.5 GB, most of both in detailed route.
 
+That layout predates the current line RTL, in which a new packet record takes the verdict and
+settle event of its first payload beat's cycle and the verdict of the cycle before. The block of
+the current RTL has 33,949 cells and 642.8 ps of slack before placement, and its two layouts
+missed sign-off. The first, at 40 % utilisation, stopped in detailed placement, where nine
+``DFFHQx4`` flops that the placement repair had upsized found no legal site. The second, at the
+35 % that ``syn/config.mk`` now gives the block, placed and built its clock tree, and global route
+ended with 46,266 cells and a worst setup slack of -22.6 ps at WC on the path from ``payload`` to
+``head`` that crosses the block through hold buffers (the same path was at 4.2 ps at that stage
+of the first layout and at 80.1 ps after extraction). Its detailed router left 16,060 violations
+after the first pass and had reached 23.0 GB with 4 threads, the memory of the machine, when it
+was stopped after 48 minutes of detailed routing.
+
 The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
 script of their own, ``syn/pnr_bank_macros.tcl``, places the macros in place of the flow's macro
 placer. The lookup's second layout ran a copy of it that differed only in the instance names it

@@ -52,6 +52,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # a larger die at a lower utilisation
 DZH_UTILIZATION_u_host_u_tbl          = 12
 DZH_UTILIZATION_u_ord_g_port_0_u_port = 0.8
+# upsized flops beside the line buffer macros found no legal site at 40 %
+DZH_UTILIZATION_g_venue_0_u_feed_u_line_a = 35
 ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
 export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
 endif

@@ -40,13 +40,17 @@ known issues with its figure and reason.
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
 issues), with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC
 transmit path, the decision field copies that give dzh_risk its margin, the first timing of the
-whole large build and more layout blocks. The table above gives the figures of the release itself.
-The figures of the later work are under Measured results. The last clean-clone `bash .ci/run`
-with an empty HOME, on 86dc9b7 with six cores (`taskset -c 2-7`) while a layout ran on the other
-two, passed in 27.2 minutes: lint and elab of both builds, `make test` with 328 tests passed, none
-failed and 12 known, 97.1 % of lines and 96.8 % of branches with 66 of 68 bins hit, 20 proofs
-passed, and 40 mutant rows with 37 killed and 3 survivors that carry a reason. The commits after
-it change only documents and layout scripts, which CI does not run.
+whole large build and more layout blocks. It also mends the faults of design review rows 43 to 45
+(Dezhou-T2T design review, Faults found after the release): a feed line record now keeps the
+verdict that comes with or just before its packet's first beat, an abortable order aborted for a
+pending verdict is sent again once its trigger is good, and the RX clock crossings are timed. The
+table above gives the figures of the release itself. The figures of the later work are under
+Measured results. The last clean-clone `bash .ci/run` with an empty HOME, on 1b609d6
+with all eight cores while a layout and a synthesis ran beside it, passed in 52.7 minutes: lint
+and elab of both builds, `make test` with 345 tests passed, none failed and 12 known, 97.2 % of
+lines and 96.9 % of branches with 66 of 68 bins hit, 20 proofs passed, and 40 mutant rows with
+37 killed and 3 survivors that carry a reason. The commits after it change only README,
+doc/synthesis.rst and a layout setting of syn/config.mk, which CI does not run.
 
 ## Documents
 
@@ -124,7 +128,9 @@ known issues (10G back-to-back host frames and the test aims missed at some seed
   shared single-port RAM with staging rows per port (a session
   host frame that names another order port is refused with REJ_WRONG_PORT and holds its session
   like every other refusal), the trigger verdict state carried with
-  every order, the release of abortable orders from the predicted verdict time, unconfirmed
+  every order, the release of abortable orders from the predicted verdict time, the resend of
+  an abortable order aborted for a pending verdict once its trigger is good (a trigger frame
+  with bytes after its IPv4 datagram gets its verdict later than the release predicts), unconfirmed
   reports, and an order log with a backlog per port.
 - TX MAC and PCS at 10G and 25G with padding, FCS, deficit idle count, 64B/66B encoding of up to
   two blocks per cycle, scrambler, 32-bit and 80-bit gearbox, the abort of the last FCS block with
@@ -175,6 +181,10 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Risk, one bank under a 25G burst on both venues | 36,000 decisions, none rejected for state, write buffer peak 3 of 8 | `risk_bank_pressure` |
 | Order start after risk on an idle port | the next cycle | `ord_latency`, `ord_latency_25g` |
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
+| Resend after a pending-verdict abort in the order unit | 24 orders whose trigger verdict or RS-FEC settle came after the release's aim, at 10G and 25G trigger and order ports: 24 pending-verdict aborts, 12 orders sent again whole with their sequence number and IPv4 ID, 12 dropped with their range returned, the held session's order and host frame started only after the resend or drop, another session's order not held; fails on the RTL before the resend | `ord_resend`, `ord_small_resend` |
+| Trigger frames with 0 to 600 bytes after the IPv4 datagram at the top level | 40 orders per run on abortable sessions of both order ports, every order of a good trigger whole exactly once with its sequence number and IPv4 ID, resent 11 to 13 cycles after the trigger's last byte after 23 to 37 pending-verdict aborts per run (PENDING_ABORTS equal to the attempts), every order of a failed trigger kept from leaving with a valid FCS (8 and 14 failed triggers), and 10 session host frames leaving after the resent order before them, next in sequence; each fails on the RTL before the resend | `trailer_f10o25`, `trailer_f10o10`, `trailer_f25o25`, `trailer_bad_fcs`, `trailer_bad_fcs_f25o25`, `trailer_host_behind`, `trailer_small` |
+| Feed packet whose verdict comes with its first payload beat | line A of both venues at 25G and +100 ppm, 8,000 64-byte frames per port: 0 and 7 packets of venues 0 and 1 in `admit_tainted` and 7 and 2 in `admit_above` had their first payload beat and verdict at the feed in one cycle, and every tainted event, gap event and decision came as the model predicts; before the fix 3 tainted events were lost in `admit_tainted` and both venues stopped decoding in `admit_above` (14,257 gap events missing) | `admit_tainted`, `admit_above` |
+| Feed line records loaded in the cycle of their verdict, or a cycle after it | bad, held and settled one-beat packets at the head, through the record queue and through the record RAM, each as the testbench model predicts; each test fails on the line before the fix | `feed_first_verdict_bad`, `feed_first_verdict_hold`, `feed_first_settle`, `feed_first_verdict_early` |
 | TX PCS, first beat taken to start block commit | 2 to 4 cycles at 10G, 2 cycles at 25G | `pcs_tx_unit` |
 | Order delayed by a host frame | at most 72 cycles against a longest host frame of 77 cycles | `ord_host_delay` |
 | Order delayed by 256-byte host frames at the top level | at most 70 cycles at 10G (bound 73), 29 cycles at 25G (bound 29) | `large25_host_frames_o10`, `large25_host_frames_o25`, `make test-long` |
@@ -210,17 +220,19 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port, none lost | `large25_line_rate_short`, `make test-long` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 40 rows, 37 killed, 1 shown equivalent, 2 waived | `make mutants` |
-| Code and cover point coverage over `make test` | 97.1 % of lines and 96.8 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
-| Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 113 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
-| A/B arbitration and order port models | 861,586 and 1,554,136 states, no error, 2 min 18 s in all | `make model` |
+| Code and cover point coverage over `make test` | 97.2 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
+| Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 180 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
+| A/B arbitration and order port models | 861,586 and 2,095,138 states, no error, 4 s and 12 s of search on eight threads (the order port model with the resend of an order aborted for a pending verdict) | `make model` |
 | Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |
 | Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,061.5 ps, dzh_parse to dzh_feed 1,094.9 ps, and dzh_risk through dzh_ord back to dzh_risk 1,585.1 ps | the same `make synth` run |
+| RX clock crossings of dzh_pcs_rx, large build, slow corner, before placement | worst slack 1,722.5 ps on the data paths from `rx_clk` to `core_clk` (limit one core period, 29 levels from the FIFO storage), 1,397.8 ps on the Gray pointer paths (limit half a period), pointer skew 16.8 ps; the unit at 55,811 cells and 1,323.5 ps | `make synth-pcs_rx` |
+| Layout of the small build's dzh_pcs_rx (10,167 cells) with the RX clock crossings timed | every net routed, no DRC violation, setup and hold slack 1,306.0 and 32.8 ps at WC, 1,479.3 and 30.4 ps at BC; crossing data paths 1,844.9 ps (`rx_clk` to `core_clk`) and 2,931.7 ps (back) at WC, pointer skew at most 62.3 ps at WC against a limit of 1,551.5 ps | `make pnr PNR_BUILD=small PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
 | Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
 | Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
 | Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
-| Layout of dzh_pcs_rx (22,327 cells) through route | every net routed, no DRC violation, setup and hold slack 1,191.6 and 21.7 ps at WC, 2,213.8 and 29.6 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
+| Layout of dzh_pcs_rx (22,327 cells) through route, on the RTL of release 1.0 with the crossings untimed | every net routed, no DRC violation, setup and hold slack 1,191.6 and 21.7 ps at WC, 2,213.8 and 29.6 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
 | Layout of dzh_pcs_tx (18,918 cells) through route | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (4,496 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 558.8 and 26.5 ps at WC, 1,196.1 and 26.1 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
@@ -236,7 +248,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_host order log block `u_host.u_log` with its buffer macro (4,137 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,422.4 and 21.3 ps at WC, 1,711.9 and 9.1 ps at BC | `syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`, `make pnr PNR_UNIT=u_host_u_log`, `make pnr-report` |
 | Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout), standing for the six slow-path ports | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: stops in clock tree synthesis, where hold is missed by up to 752.6 ps on 1,294 endpoints and the repair stops at the 40 % budget with 8,441 hold buffers placed and 534.9 ps still missing (see Layout of the large units) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
-| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
+| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues, on the line RTL before the verdict fix of design review row 43 (the two layouts of the current RTL missed, see Layout of the large units) | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
 passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
@@ -283,4 +295,10 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), those with a 25G FEC order port gave the figures in Measured results. The FEC feed runs and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. The FEC block of dzh_pcs_tx, `g_port[0].u_pcs_tx.g_fec.u_fec` (`syn/synth.py --block 'dzh_pcs_tx_fec$dzh_t2t.g_port[0].u_pcs_tx.g_fec.u_fec'`, 1,215.7 ps before placement), was taken into `make pnr PNR_UNIT=g_port_0_u_pcs_tx_g_fec_u_fec` on two cores and was still in detailed route after 90 minutes, so it has no layout figure yet. |
 | CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with the other six cores loaded, spent 123.3 minutes in `make test` alone and was stopped. The longest tests then moved to `make test-long`. A second run, `taskset -c 3,4 bash .ci/run` on a clean clone of d0dcdf3 with an empty HOME and the other six cores loaded by a layout and test runs, was still building the testbenches of `make test` with coverage after 62 minutes and was stopped there. The aim is therefore unmet and has no whole-run figure. |
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
+| Layout of the dzh_feed line buffer block on the current RTL | Two layouts of `u_feed.u_line_a` with the verdict fix of design review row 43 (33,949 cells, 642.8 ps before placement) missed sign-off, so the layout figures of that block in Measured results are of the RTL before the fix. The first, at 40 % utilisation, stopped in detailed placement with nine upsized flops that found no legal site. The second, at 35 %, ended global route with 46,266 cells and -22.6 ps of setup slack at WC on the `payload` to `head` path through hold buffers (80.1 ps after extraction in the layout of the earlier RTL), and its detailed router left 16,060 violations after the first pass and reached 23.0 GB with four threads, the memory of the machine, so it was stopped after 48 minutes of detailed routing. A run with fewer threads, alone on the machine, is the next step (Synthesis and timing, Block layouts). |
+| RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
+| Order start behind an order with a late verdict | An order keeps its place in its port's hold of eight until it has ended, and an order aborted for a pending verdict, or sent whole before its verdict, has not ended until its verdict comes. If seven later orders of the port start meanwhile, the next start waits for the log (Dezhou-T2T interface specification, Orders, Order log). No test reaches this. |
+| Order port timing as a block | Synthesized alone with the port delays of a unit instance, the order port `u_ord.g_port[4].u_port` keeps 168.1 ps before placement, from `host_desc` to `alloc_seq`, against 187.6 ps before the resend was added. The 300 ps rule applies to units, and make synth-ord was not run again on this RTL (see Synthesis and timing). |
+| Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
+| RX PCS STATUS reset value | The register map gives the STATUS register of the RX PCS a reset value of 0, but IN_RESET reads 1 after core_rst. |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |

@@ -223,10 +223,10 @@ period, and levels count the cells between the launch and capture points of the 
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 478,001
-     - 67,935
-     - 404.1
-     - 33
+     - 500,732
+     - 70,332
+     - 324.8
+     - 34
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -258,7 +258,9 @@ FEC feed ports). They took the units from 10,693 cells and 1,563.0 ps, 397,441 c
 and 139,498 cells and 1,934.2 ps to the figures above, and the dzh_host run took 20 minutes on a
 loaded machine. dzh_ord grew by a fifth, mostly from the 16-bit range check of the settle on each
 of the 256 verdict table entries, the settle check on every pending order and the queue of waiting
-order port segments. dzh_feed was not synthesized again after that change, so its row predates
+order port segments. The dzh_ord row was measured again after the resend of orders aborted for
+a pending verdict was added, which took the unit from 478,001 cells and 404.1 ps to the figures
+above (64 minutes beside a CI run and a layout). dzh_feed was not synthesized again after that change, so its row predates
 the settle slots of dzh_feed.
 
 The dzh_pcs_tx row was measured by ``make synth-pcs_tx`` after the RS-FEC transmit path was added,

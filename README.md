@@ -298,7 +298,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the dzh_feed line buffer block on the current RTL | Two layouts of `u_feed.u_line_a` with the verdict fix of design review row 43 (33,949 cells, 642.8 ps before placement) missed sign-off, so the layout figures of that block in Measured results are of the RTL before the fix. The first, at 40 % utilisation, stopped in detailed placement with nine upsized flops that found no legal site. The second, at 35 %, ended global route with 46,266 cells and -22.6 ps of setup slack at WC on the `payload` to `head` path through hold buffers (80.1 ps after extraction in the layout of the earlier RTL), and its detailed router left 16,060 violations after the first pass and reached 23.0 GB with four threads, the memory of the machine, so it was stopped after 48 minutes of detailed routing. A run with fewer threads, alone on the machine, is the next step (Synthesis and timing, Block layouts). |
 | RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
 | Order start behind an order with a late verdict | An order keeps its place in its port's hold of eight until it has ended, and an order aborted for a pending verdict, or sent whole before its verdict, has not ended until its verdict comes. If seven later orders of the port start meanwhile, the next start waits for the log (Dezhou-T2T interface specification, Orders, Order log). No test reaches this. |
-| Order port timing as a block | Synthesized alone with the port delays of a unit instance, the order port `u_ord.g_port[4].u_port` keeps 168.1 ps before placement, from `host_desc` to `alloc_seq`, against 187.6 ps before the resend was added. The 300 ps rule applies to units, and make synth-ord was not run again on this RTL (see Synthesis and timing). |
+| dzh_ord timing margin | `make synth-ord` on the RTL with the resend gives 500,732 cells and 324.8 ps before placement over 34 levels from `risk.order` to `risk.tx_start`, inside the 300 ps margin but 79.3 ps less than before the resend. Synthesized alone with the port delays of a unit instance, the order port `u_ord.g_port[4].u_port` keeps 168.1 ps from `host_desc` to `alloc_seq`, against 187.6 ps before the resend. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
 | RX PCS STATUS reset value | The register map gives the STATUS register of the RX PCS a reset value of 0, but IN_RESET reads 1 after core_rst. |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |

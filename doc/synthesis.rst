@@ -1172,16 +1172,16 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 7,367
    * - dzh_ord, port block
      - ``u_ord_g_port_0_u_port``, large build
-     - 4,496
-     - 430.9
-     - 1.2
-     - 558.8
+     - 5,046
+     - 471.7
+     - 1.3
+     - 585.6
      - 26.5
-     - 1,196.1
-     - 26.1
+     - 1,246.5
+     - 23.6
      - 0
-     - 41.8
-     - 8,155
+     - 166.3
+     - 10,382
    * - dzh_feed, walker block
      - ``g_venue_0_u_feed_u_walk``, large build
      - 17,763
@@ -1371,8 +1371,9 @@ by ``make pnr-report``:
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_tx`` (1,721.9 ps before placement). Its worst
   setup path at both corners runs from the ``rst`` input to the ``tx.ready`` output.
 * dzh_ord port block: ``make pnr PNR_UNIT=u_ord_g_port_0_u_port NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`` (1,186.2 ps before
-  placement), at the 0.8 % utilisation of ``syn/config.mk``. Its worst setup path runs from the
+  ``syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`` (2,509 cells, 1,167.3 ps
+  before placement, on the RTL with the resend, which a feed port ties off), at the 0.8 %
+  utilisation of ``syn/config.mk``, with 2 threads beside a CI run. Its worst setup path runs from the
   ``host_desc`` input to the ``alloc_seq`` output, and most of its run time is the detailed route
   of a die sized for its 9,859 pins.
 * dzh_feed walker block: ``make pnr PNR_UNIT=g_venue_0_u_feed_u_walk NUM_CORES=4``, after

@@ -753,7 +753,9 @@
 
 /* Status of an order in its order log status record, as given under Order log in the order part. */
 #define DZH_TXS_SENT 0u /* The frame was sent whole and its trigger state is VSTATE_GOOD. */
-#define DZH_TXS_ABORTED 1u /* The frame was aborted or the order was dropped from its queue. */
+/* The frame ended with end_aborted and was not sent again, or the order was dropped from its
+   queue. */
+#define DZH_TXS_ABORTED 1u
 #define DZH_TXS_UNCONFIRMED 2u /* The frame was sent whole and its trigger state is VSTATE_BAD. */
 
 /* Reasons of reject records, of reservation answers and of FEV_HOST_REFUSED events. The

@@ -475,9 +475,9 @@
    sequences (128). */
 #define DZH_PCS_RX_FAULT_WINDOW_LSB 8u
 #define DZH_PCS_RX_FAULT_WINDOW_MASK 0x0000ff00u
-/* Link state as seen on core_clk. */
+/* Link state as seen on core_clk. IN_RESET reads 1 after core_rst until the FIFO flush has
+   ended, and the lock and fault bits follow the receive side. No fixed reset value. */
 #define DZH_PCS_RX_STATUS(p) (DZH_PORT_BASE + (unsigned)(p) * DZH_PORT_STRIDE + 0x0014u)
-#define DZH_PCS_RX_STATUS_RESET 0x00000000u
 /* Block lock. */
 #define DZH_PCS_RX_STATUS_BLOCK_LOCK_LSB 0u
 #define DZH_PCS_RX_STATUS_BLOCK_LOCK_MASK 0x00000001u

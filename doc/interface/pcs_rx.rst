@@ -319,11 +319,11 @@ The first CSR request after ``rst`` is accepted in the first cycle after it is r
 Registers
 ^^^^^^^^^
 
-The registers are listed in the register map under pcs_rx. All reset to the values given there with
-``rst``. The thresholds are carried to ``rx_clk`` as slow levels and should be changed while the
-port is idle. The counters count on ``clk``, wrap at 2^32 and are cleared only by ``rst``. Events of
-the front end (errored blocks, deleted entries, lock losses) ride in the FIFO entries to be counted,
-so those made while the FIFO is restarting are not counted.
+The registers are listed in the register map under pcs_rx. All but STATUS reset to the values
+given there with ``rst``. The thresholds are carried to ``rx_clk`` as slow levels and should be
+changed while the port is idle. The counters count on ``clk``, wrap at 2^32 and are cleared only by
+``rst``. Events of the front end (errored blocks, deleted entries, lock losses) ride in the FIFO
+entries to be counted, so those made while the FIFO is restarting are not counted.
 
 .. list-table::
    :header-rows: 1

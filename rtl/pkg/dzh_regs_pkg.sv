@@ -331,7 +331,6 @@ package dzh_regs_pkg;
   localparam int PCS_RX_FAULT_WINDOW_LSB = 8;
   localparam int PCS_RX_FAULT_WINDOW_W = 8;
   localparam logic [15:0] PCS_RX_STATUS = 16'h0014;
-  localparam logic [31:0] PCS_RX_STATUS_RESET = 32'h00000000;
   localparam int PCS_RX_STATUS_BLOCK_LOCK_LSB = 0;
   localparam int PCS_RX_STATUS_BLOCK_LOCK_W = 1;
   localparam int PCS_RX_STATUS_HI_BER_LSB = 1;

@@ -300,5 +300,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Order start behind an order with a late verdict | An order keeps its place in its port's hold of eight until it has ended, and an order aborted for a pending verdict, or sent whole before its verdict, has not ended until its verdict comes. If seven later orders of the port start meanwhile, the next start waits for the log (Dezhou-T2T interface specification, Orders, Order log). No test reaches this. |
 | dzh_ord timing margin | `make synth-ord` on the RTL with the resend gives 500,732 cells and 324.8 ps before placement over 34 levels from `risk.order` to `risk.tx_start`, inside the 300 ps margin but 79.3 ps less than before the resend. Synthesized alone with the port delays of a unit instance, the order port `u_ord.g_port[4].u_port` keeps 168.1 ps from `host_desc` to `alloc_seq`, against 187.6 ps before the resend. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
-| RX PCS STATUS reset value | The register map gives the STATUS register of the RX PCS a reset value of 0, but IN_RESET reads 1 after core_rst. |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |

@@ -12,9 +12,9 @@
 #define DZH_FEC_PORT_BASE 0x4000u
 #define DZH_FEC_PORT_STRIDE 0x0100u
 
-/* Book state. */
+/* Book state. A read after core_rst returns 0x00000002 until the RAM sweep ends. INIT_DONE is
+   set from then on, and STALL follows msg.stall. No fixed reset value. */
 #define DZH_BOOK_STATUS(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x0080u)
-#define DZH_BOOK_STATUS_RESET 0x00000000u
 /* The RAM sweep after reset has ended. */
 #define DZH_BOOK_STATUS_INIT_DONE_LSB 0u
 #define DZH_BOOK_STATUS_INIT_DONE_MASK 0x00000001u
@@ -177,9 +177,9 @@
 /* Major version in bits 31:16 and minor version in bits 15:0. */
 #define DZH_HOST_VERSION 0x0004u
 #define DZH_HOST_VERSION_RESET 0x00010000u
-/* Build parameters. */
+/* Build parameters. A read returns 0x00010822 in the large build and 0x00000211 in the small
+   build. No fixed reset value. */
 #define DZH_HOST_BUILD 0x0008u
-#define DZH_HOST_BUILD_RESET 0x00000000u
 /* Number of venues. */
 #define DZH_HOST_BUILD_VENUES_LSB 0u
 #define DZH_HOST_BUILD_VENUES_MASK 0x0000000fu
@@ -544,9 +544,9 @@
 /* Global kill. Every decision is rejected while it is set. */
 #define DZH_RISK_CTRL_KILL_LSB 0u
 #define DZH_RISK_CTRL_KILL_MASK 0x00000001u
-/* Risk gate state. */
+/* Risk gate state. A read after core_rst returns 0x00001000 (LOG_ROOM 16) until the state sweep
+   ends and 0x00001001 from then until an order is accepted. No fixed reset value. */
 #define DZH_RISK_STATUS 0x0184u
-#define DZH_RISK_STATUS_RESET 0x00000000u
 /* The state sweep after reset has ended. */
 #define DZH_RISK_STATUS_INIT_DONE_LSB 0u
 #define DZH_RISK_STATUS_INIT_DONE_MASK 0x00000001u
@@ -666,10 +666,9 @@
 #define DZH_TRIG_MISSING(v) (DZH_VENUE_BASE + (unsigned)(v) * DZH_VENUE_STRIDE + 0x00c8u)
 #define DZH_TRIG_MISSING_RESET 0x00000000u
 
-/* Time in nanoseconds bits 31:0. A read captures bits 63:32 and the fraction for the next reads
-   of TIME_HI and TIME_FRAC. */
+/* Time in nanoseconds bits 31:0. The time counts from zero when core_rst ends. A read captures
+   bits 63:32 and the fraction for the next reads of TIME_HI and TIME_FRAC. No fixed reset value. */
 #define DZH_TS_TIME_LO 0x0100u
-#define DZH_TS_TIME_LO_RESET 0x00000000u
 /* Time in nanoseconds bits 63:32 as captured by the last read of TIME_LO. */
 #define DZH_TS_TIME_HI 0x0104u
 #define DZH_TS_TIME_HI_RESET 0x00000000u

@@ -501,9 +501,10 @@ Session table
 TBL_SESSION has one entry per session (index = session). A write sets the configuration and
 loads the TCP state: SND_UNA and SND_NXT from ISS, the IPv4 ID from IPID and the peer window from
 PEER_WND, and clears the down flag. It must not be written while the session has orders queued,
-a frame in progress or an order waiting to be sent again (see Abort), which the host ensures with
-the session kill in risk. A read returns the configuration with the current TCP state in place of
-the initial values.
+a frame in progress or an order waiting to be sent again (see Abort). Before a write the host
+sets KILL in the session's TBL_RISK_SESSION entry and then waits until every order that risk
+accepted for the session has its status record in the order log. A read returns the
+configuration with the current TCP state in place of the initial values.
 
 .. list-table:: TBL_SESSION entry
    :header-rows: 1

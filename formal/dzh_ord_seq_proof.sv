@@ -186,6 +186,11 @@ module dzh_ord_seq_proof
     end
   end
 
+  // risk's log room keeps every order port from starting or dropping an order into a full hold
+  always_comb begin
+    assume (!hold_overflow);
+  end
+
   // the log takes an order only once it has ended, a wider rule than the ready of the port
   always_comb begin
     assume (!log_pop || (u_port.hold_count != '0 && u_port.head_hold.ended));

@@ -13,9 +13,9 @@ module dzh_ord_log
 );
 
   localparam int LAST_BEAT = 6;
-  // with the port's hold this gives every order port room for all LOG_ORDERS orders that risk
-  // can have reserved, so a port never waits for the beats of another port's orders
-  localparam int BACKLOG_DEPTH = 8;
+  // the hold of each port has room for every order risk can have reserved, so the queue only
+  // keeps the hold read off the record path
+  localparam int BACKLOG_DEPTH = 2;
   localparam int BACKLOG_AW = $clog2(BACKLOG_DEPTH);
 
   typedef struct packed {

@@ -17,7 +17,9 @@ package dzh_ord_pkg;
   localparam int QUEUE_DEPTH = 4;
   localparam int VERDICT_ENTRIES = 64;
   localparam int VERDICT_AW = $clog2(VERDICT_ENTRIES);
-  localparam int LOG_HOLD = 8;
+  // risk keeps log room for LOG_ORDERS orders, each until its status record has left, so no port
+  // holds more
+  localparam int LOG_HOLD = LOG_ORDERS;
   localparam int AGE_W = 18;
   localparam int ORDER_PORT_W = (NUM_ORDER_PORTS > 1) ? $clog2(NUM_ORDER_PORTS) : 1;
 

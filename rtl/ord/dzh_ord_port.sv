@@ -154,6 +154,8 @@ module dzh_ord_port
   // end_commit there.
   assign can_start = !beats_left && (open_count == 2'd0 ||
       (open_count == 2'd1 && !open_frame[0].abortable && tx_rate_25g));
+  // Starts never look at the hold. Risk's log room bounds the orders held, and hold_overflow
+  // flags a push into a full hold should that bound ever break.
   assign hold_room = 32'(hold_count) < LOG_HOLD;
 
   if (ORDER) begin : g_choose
@@ -210,12 +212,10 @@ module dzh_ord_port
       end
     end
 
-    // a resend needs no hold room, because it keeps the hold entry of its first start
     assign start_resend = can_start && resend_ready;
-    assign start_head = can_start && hold_room && oldest != '0 && !resend_ready;
-    assign start_lane = can_start && hold_room && oldest == '0 && bypass_free != '0 &&
-        !resend_ready;
-    assign drop_head = !start_head && !start_lane && !start_resend && hold_room && drop_free != '0;
+    assign start_head = can_start && oldest != '0 && !resend_ready;
+    assign start_lane = can_start && oldest == '0 && bypass_free != '0 && !resend_ready;
+    assign drop_head = !start_head && !start_lane && !start_resend && drop_free != '0;
   end else begin : g_no_choose
     assign head_session = '0;
     assign drop_session = '0;

@@ -168,6 +168,7 @@ module dzh_ord_tb;
     longint          first_last_taken;
     longint          first_end;
     longint          kept_to          = -1;
+    int              log_status       = -1;
   endclass
 
   class host_c;
@@ -1644,6 +1645,8 @@ module dzh_ord_tb;
 
   logic [63:0] log_record  [$];
   int          log_records;
+  // order ids in the order their status records left the log
+  int          logged_ids  [$];
 
   always @(posedge clk) begin
     if (!rst && u_hostq.log_beat.tvalid) begin
@@ -1697,6 +1700,8 @@ module dzh_ord_tb;
     end
     status = o.dropped || o.aborted ? TXS_ABORTED : t.good ? TXS_SENT : TXS_UNCONFIRMED;
     status_count[status]++;
+    o.log_status = int'(rec[5][17:16]);
+    logged_ids.push_back(id);
     if (!t.done && !o.aborted && o.vstate_in != VSTATE_GOOD)
       fail($sformatf(
            "order %0d logged before the verdict of frame %0d of port %0d", id, t.frame, t.port));
@@ -2755,6 +2760,246 @@ module dzh_ord_tb;
     if (resend_sent == 0 || resend_dropped == 0) fail("a case of the resend was not seen");
   endtask
 
+  // waits up to a limit for the frame of an order to pass end_commit
+  task automatic wait_ended(order_c o, int limit);
+    int waited;
+    waited = 0;
+    while (!(o.start >= 0 && o.end_cycle > o.start) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // the records of a case left the log in the given order, each with the given status
+  function automatic void check_log_order(order_c list[$], int from, int status[$]);
+    if (logged_ids.size() - from != list.size())
+      fail($sformatf("%0d records logged in the case, expected %0d", logged_ids.size() - from,
+                     list.size()));
+    foreach (list[i]) begin
+      if (from + i >= logged_ids.size()) break;
+      if (logged_ids[from+i] != list[i].id)
+        fail($sformatf("record %0d of the case is of order %0d, expected order %0d", i,
+                       logged_ids[from+i], list[i].id));
+      if (list[i].log_status != status[i])
+        fail($sformatf("order %0d status %0d expected %0d", list[i].id, list[i].log_status,
+                       status[i]));
+    end
+  endfunction
+
+  // One immediate session starts orders one after another at its idle port, each as the one
+  // before has passed end_commit, while every trigger verdict is held back. Risk's log room allows
+  // LOG_ORDERS of them. Each must start as many cycles after its arrival as the first. The
+  // verdicts then come in a shuffled order, some good and some bad, and the records must leave
+  // in start order with the status of each verdict.
+  int pending_checked;
+
+  task automatic pending_starts_case(bit tx_25g, int session, int count);
+    trigger_c held[$];
+    order_c   list[$];
+    int       status[$];
+    int       port;
+    int       fport;
+    int       from;
+    longint   delay;
+    wait_idle();
+    port = NUM_FEED_PORTS + sessions[session].order_port;
+    if (port_25g[port] != tx_25g || port_fec[port]) set_rate(port, tx_25g);
+    repeat (4) @(posedge clk);
+    from  = logged_ids.size();
+    fport = $urandom_range(0, NUM_FEED_PORTS - 1);
+    for (int k = 0; k < count; k++) begin
+      trigger_c t;
+      order_c o;
+      t = new_trigger(fport, k % 3 != 1, cycle, 1'b0);
+      held.push_back(t);
+      o = new_order(session, 1'b0, fport, t.frame);
+      directed.push_back(o);
+      list.push_back(o);
+      wait_ended(o, 400);
+      // an order left waiting would fill the session queue behind it
+      if (o.start < 0) begin
+        fail($sformatf("order %0d, number %0d of %0d, arrived in %0d and did not start", o.id,
+                       k + 1, count, o.arrival));
+        break;
+      end
+      repeat ($urandom_range(1, 8)) @(posedge clk);
+    end
+    if (logged_ids.size() != from) fail("an order was logged before its trigger verdict");
+
+    held.shuffle();
+    foreach (held[i]) begin
+      held[i].due = cycle + 1;
+      triggers[fport].push_back(held[i]);
+    end
+    foreach (list[i]) wait_logged(list[i]);
+
+    delay = list[0].start - list[0].arrival;
+    foreach (list[i]) begin
+      trigger_c t;
+      t = trigger_by_id[fport][list[i].trig_frame];
+      if (list[i].start - list[i].arrival != delay)
+        fail($sformatf(
+             "order %0d, number %0d, arrived in %0d and started in %0d, %0d cycles later; the first started after %0d",
+             list[i].id, i + 1, list[i].arrival, list[i].start, list[i].start - list[i].arrival,
+             delay));
+      if (list[i].start >= 0 && t.verdict_cycle <= list[i].start)
+        fail($sformatf("the verdict of order %0d came in %0d, before its start in %0d",
+                       list[i].id, t.verdict_cycle, list[i].start));
+      status.push_back(t.good ? TXS_SENT : TXS_UNCONFIRMED);
+    end
+    check_log_order(list, from, status);
+    pending_checked += list.size();
+  endtask
+
+  task automatic pending_starts_test();
+    commit_model = 1'b1;
+    for (int tx = 0; tx < (HAS_25G ? 2 : 1); tx++) begin
+      for (int round = 0; round < 4; round++) begin
+        int session;
+        session = (2 * tx + round) % NUM_SESSIONS;
+        if (round == 0) new_template(session, 86);
+        pending_starts_case(HAS_25G && tx == 0, session, (round % 2 == 0) ? LOG_ORDERS : 12);
+      end
+    end
+    $display("orders started with their trigger verdicts open %0d", pending_checked);
+  endtask
+
+  // An abortable order aborted for its pending trigger state keeps its hold entry, while another
+  // session of its port starts orders with good states, as many as risk's log room leaves with
+  // one order of the held session queued behind. None of them may wait. The verdict then sends
+  // the kept order again whole ahead of the queued one, or drops it, and the records leave in
+  // start order.
+  int others_checked;
+  int others_sent;
+  int others_dropped;
+  int others_pending[NUM_PORTS];
+
+  task automatic resend_others_case(bit rx_25g, bit tx_25g, bit good, int session);
+    trigger_c t;
+    trigger_c behind_trigger;
+    order_c   o;
+    order_c   same;
+    order_c   list[$];
+    int       status[$];
+    int       other_session;
+    int       port;
+    int       trailer;
+    int       from;
+    int       waited;
+    longint   verdict;
+    longint   delay;
+    wait_idle();
+    other_session = session + NUM_ORDER_PORTS;
+    port = NUM_FEED_PORTS + sessions[session].order_port;
+    if (port_25g[0] != rx_25g || port_fec[0]) set_rate(0, rx_25g);
+    if (port_25g[port] != tx_25g || port_fec[port]) set_rate(port, tx_25g);
+    repeat (4) @(posedge clk);
+    good_trigger(behind_trigger);
+    from = logged_ids.size();
+
+    // the verdict is held back until it is given below, as a longer trailer would hold it
+    trailer = rx_25g ? 1000 : 400;
+    t = rx_frame_start(204 + trailer, good, 0.0, trailer);
+    t.due = cycle + WATCHDOG;
+    while (!rx_history[0].exists(cycle) || rx_history[0][cycle] < 100) @(posedge clk);
+    o = new_order(session, 1'b1, 0, t.frame);
+    o.timed = 1'b1;
+    directed.push_back(o);
+    list.push_back(o);
+    status.push_back(good ? TXS_SENT : TXS_ABORTED);
+    waited = 0;
+    while (!o.waiting && !o.aborted && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!o.waiting) fail($sformatf("order %0d was not aborted for its pending trigger state", o.id));
+
+    for (int k = 0; k < LOG_ORDERS - 2; k++) begin
+      order_c x;
+      x = new_order(other_session, 1'b0, 1, behind_trigger.frame);
+      x.vstate_in = VSTATE_GOOD;
+      directed.push_back(x);
+      list.push_back(x);
+      status.push_back(TXS_SENT);
+      wait_ended(x, 400);
+      if (x.start < 0) begin
+        fail($sformatf("order %0d, number %0d of session %0d, arrived in %0d and did not start",
+                       x.id, k + 1, other_session, x.arrival));
+        break;
+      end
+      repeat ($urandom_range(1, 8)) @(posedge clk);
+    end
+    if (!o.waiting) fail($sformatf("order %0d no longer waited before its verdict", o.id));
+
+    same = new_order(session, 1'b0, 1, behind_trigger.frame);
+    directed.push_back(same);
+    list.push_back(same);
+    status.push_back(TXS_SENT);
+    repeat (20) @(posedge clk);
+    t.due = cycle + 1;
+    foreach (list[i]) wait_logged(list[i]);
+    rx_active[0] = 1'b0;
+    collect_frames();
+    others_checked++;
+    others_pending[port]++;
+    verdict = t.verdict_cycle;
+
+    delay = list[1].start - list[1].arrival;
+    for (int i = 1; i + 1 < list.size(); i++) begin
+      order_c x;
+      x = list[i];
+      if (x.start - x.arrival != delay || x.start != port_free_from(port, x.arrival) ||
+          x.start >= verdict)
+        fail($sformatf(
+             "order %0d, number %0d of session %0d, arrived in %0d and started in %0d, expected %0d and %0d cycles after arrival as the first (verdict %0d)",
+             x.id, i, other_session, x.arrival, x.start, port_free_from(port, x.arrival),
+             delay, verdict));
+    end
+    if (good) begin
+      if (!o.resent || o.aborted)
+        fail($sformatf("order %0d on a good trigger was not sent again whole", o.id));
+      else begin
+        others_sent++;
+        if (o.start != port_free_from(port, verdict + 2))
+          fail($sformatf("order %0d sent again in %0d, expected %0d (verdict %0d)", o.id,
+                         o.start, port_free_from(port, verdict + 2), verdict));
+      end
+      if (!same.sent || same.start <= o.start || same.seq != o.seq + o.bytes)
+        fail($sformatf("order %0d started in %0d with sequence %h behind order %0d sent again in %0d with %h",
+                       same.id, same.start, same.seq, o.id, o.start, o.seq));
+    end else begin
+      if (!o.aborted || o.resent)
+        fail($sformatf("order %0d on a bad trigger was not dropped (sent again %0d)", o.id,
+                       o.resent));
+      else others_dropped++;
+      if (!same.sent || same.start < verdict + 3 || same.seq != o.seq)
+        fail($sformatf("order %0d started in %0d with sequence %h after the drop of order %0d with %h (verdict %0d)",
+                       same.id, same.start, same.seq, o.id, o.seq, verdict));
+    end
+    check_log_order(list, from, status);
+  endtask
+
+  task automatic resend_others_test();
+    logic [31:0] value;
+    commit_model = 1'b1;
+    for (int rx = 0; rx < (HAS_25G ? 2 : 1); rx++) begin
+      for (int tx = 0; tx < (HAS_25G ? 2 : 1); tx++) begin
+        for (int k = 0; k < 2 * NUM_ORDER_PORTS; k++) begin
+          new_template(k % NUM_ORDER_PORTS, (k + rx + tx) % 2 == 0 ? 84 : 101);
+          resend_others_case(1'(rx), 1'(tx), k / NUM_ORDER_PORTS == 0, k % NUM_ORDER_PORTS);
+        end
+      end
+    end
+    $display("kept orders with other orders started %0d, sent again %0d, dropped %0d",
+             others_checked, others_sent, others_dropped);
+    for (int p = NUM_FEED_PORTS; p < NUM_PORTS; p++) begin
+      csr_read(port_addr(8'(p), ORD_PORT_PENDING_ABORTS), value);
+      if (value != 32'(others_pending[p]))
+        fail($sformatf("port %0d PENDING_ABORTS %0d after %0d cases", p, value, others_pending[p]));
+    end
+    if (others_sent == 0 || others_dropped == 0) fail("a case of the kept order was not seen");
+  endtask
+
   // stimulus
 
   task automatic configure();
@@ -3377,6 +3622,7 @@ module dzh_ord_tb;
     txi_last = {};
     txi_owner = {};
     log_record = {};
+    logged_ids = {};
     log_outstanding = 0;
     logged_orders = 0;
     sent_orders = 0;
@@ -3546,7 +3792,7 @@ module dzh_ord_tb;
         do_reset = 1'b1;
       end
       "release", "release_abort", "release_mode", "release_fec", "release_fec_abort",
-          "settle_fec_release", "resend": begin
+          "settle_fec_release", "resend", "pending_starts", "resend_others": begin
         order_count  = 0;
         line_pattern = 1'b1;
       end
@@ -3669,6 +3915,10 @@ module dzh_ord_tb;
       settle_fec_release_test();
     end else if (test_name == "resend") begin
       resend_test();
+    end else if (test_name == "pending_starts") begin
+      pending_starts_test();
+    end else if (test_name == "resend_others") begin
+      resend_others_test();
     end else if (test_name == "pipeline") begin
       pipeline_test();
     end else if (test_name == "verdicts") begin

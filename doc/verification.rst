@@ -146,10 +146,11 @@ listed in ``dv/lists/*.known`` and in the README.
        at their limits, queue and log room at their limits, bank pressure, reset
      - ``risk_*``, ``top_same_instrument``
    * - Orders
-     - Queue order per session, the oldest released head first, host frames delaying an order by
-       at most one frame, allocation only after the previous commit, abort returning the range,
-       ACK and window processing, refused host frames, log records, host frames on every port at
-       once from the shared host frame storage at 10G and 25G, frames ending just past a row or
+     - Queue order per session, the oldest released head first, host frames delaying an order by at
+       most one frame, allocation only after the previous commit, abort returning the range, ACK
+       and window processing, refused host frames, log records, order starts with LOG_ORDERS
+       trigger verdicts open or behind an order waiting to be sent again, host frames on every port
+       at once from the shared host frame storage at 10G and 25G, frames ending just past a row or
        in an empty last word, discards and refusals of one buffer while the other is staged
      - ``ord_*``, ``model/order_port.m``
    * - PCS TX
@@ -557,7 +558,8 @@ printed with its result. Work directories are written to ``build/formal``.
        order, each no earlier than the cycle after its start, and ends a frame with end_aborted
        only if abort_req was asserted since the previous end_commit. Templates, queue heads and
        their trigger states, verdicts, fcs_waiting, the port rate and host frames are otherwise
-       free. No table write, no second order port.
+       free, except that no order starts or is dropped into a full log hold, which risk's log
+       room ensures. No table write, no second order port.
      - With up to two frames open, an allocation begins where the previous frame of its session
        ended and covers exactly the frame's bytes. Every committed session frame begins where the
        last committed frame of its session ended, across orders, host frames and aborts. An abort

@@ -244,16 +244,16 @@ last beat of a status record, which returns the order's space to risk. At most o
 returned per cycle. LOG_RECORDS counts the records sent on m_axis_log and LOG_CREDITS the
 credits returned.
 
-Order records are made by dzh_ord_log in dzh_ord. In any cycle it moves the oldest ended order
-of every order port from the port's hold into a backlog of eight orders for that port, and it
-sends the records from the backlogs one order at a time, taking the ports in turn, with a beat in
-every cycle while an order waits. With the port's own hold of eight, every order port has room
-for all LOG_ORDERS orders that risk can have reserved, so an order start never waits for the
-log. The log carries one order every seven cycles, 46 million orders per second at
-322.265625 MHz. Order ports that start orders faster than that, such as two 25G ports sending
-minimum-length orders back to back, use up the reservations, and risk then refuses decisions with
-REJ_LOG until status records have left m_axis_log. The rate at which the host drains the log
-stream therefore bounds the order rate through the reservation, and never stalls a start.
+Order records are made by dzh_ord_log in dzh_ord. In any cycle it moves the oldest ended order of
+every order port from the port's log hold of LOG_ORDERS orders into a queue of two orders for that
+port, and it sends the records from these queues one order at a time, taking the ports in turn,
+with a beat in every cycle while an order waits. The hold has room for every order that risk can
+have reserved (see Order log under Order transmission), so an order start never waits for the log
+or for a trigger verdict. The log carries one order every seven cycles, 46 million orders per
+second at 322.265625 MHz. Order ports that start orders faster than that, such as two 25G ports
+sending minimum-length orders back to back, use up the reservations, and risk then refuses
+decisions with REJ_LOG until status records have left m_axis_log. The rate at which the host drains
+the log stream therefore bounds the order rate through the reservation, and never stalls a start.
 
 The buffer is one single-port RAM of 64 rows of two beats. Incoming beats are paired and written
 a row at a time, and every record starts a new row, so a record of b beats takes ceil(b / 2) rows

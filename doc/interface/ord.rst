@@ -708,15 +708,19 @@ after the end_commit of the resend. The status is:
    * - TXS_SENT
      - The frame was sent whole and its trigger state is VSTATE_GOOD.
 
-Each order port holds eight orders, from their first start until the log takes their records,
-in start order. An order waiting to be sent again keeps its place. In any cycle the log takes
-the oldest order of every port into a backlog of eight orders per port if it has ended, and it
-sends the records from the backlogs one order at a time, taking the ports in turn, with a beat in
-every cycle while an order waits. An order takes seven beats, so the log carries one order every
-seven cycles over all order ports. The hold and the backlog of a port together have room for all
-LOG_ORDERS orders that risk can have reserved. An order start therefore waits for the log only
-when the oldest order in the hold of its port has not ended and seven later orders of the port
-have started or been dropped from their queues.
+Each order port keeps its orders in a log hold of LOG_ORDERS entries, in start order, from their
+first start or their drop from the queue until the log takes their records. An order waiting to
+be sent again keeps its entry. In any cycle the log takes the oldest order of every port into a
+queue of two orders for that port if it has ended, and it sends the records from these queues
+one order at a time, taking the ports in turn, with a beat in every cycle while an order waits.
+An order takes seven beats, so the log carries one order every seven cycles over all order ports.
+
+Risk reserves log room for every order it accepts and gets it back only after the status record
+of the order has left m_axis_log, with LOG_ORDERS places shared by all order ports. A port
+therefore never has more than LOG_ORDERS orders in its hold, counting the one that starts, and
+an order start or queue drop never waits for the log or for a trigger verdict, however many
+orders of the port still wait for their verdicts or to be sent again. HOLD_OVERFLOW in ERRORS
+flags an order start or drop into a full hold.
 
 .. list-table:: Copy record (5 beats)
    :header-rows: 1

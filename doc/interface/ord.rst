@@ -877,7 +877,7 @@ wrap and are cleared by core_rst.
      - Orders whose records were sent.
    * - ord ERRORS
      - QUEUE_OVERFLOW (bit 0) and HOLD_OVERFLOW (bit 1), sticky. Both stay clear when risk
-       keeps its queue room.
+       keeps its queue room and its log room.
 
 Reset
 ^^^^^

@@ -268,5 +268,6 @@ module dzh_top_tb;
   `include "dzh_top_tests_fec_cancel.svh"
   `include "dzh_top_tests_fec_replay.svh"
   `include "dzh_top_tests_trailer.svh"
+  `include "dzh_top_tests_start.svh"
 
 endmodule

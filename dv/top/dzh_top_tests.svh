@@ -882,6 +882,7 @@ initial begin
     else if (is_fec_cancel_test(test_name)) run_fec_cancel_test(test_name);
     else if (is_fec_replay_test(test_name)) run_fec_replay_test(test_name);
     else if (is_trailer_test(test_name)) run_trailer_test(test_name);
+    else if (is_start_test(test_name)) run_start_test(test_name);
     else if (is_admit_test(test_name)) run_admit_test(test_name); else begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");

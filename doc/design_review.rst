@@ -511,8 +511,9 @@ built, so the fixes of rows 40 and 41 are not yet in the design.
 Faults found after the release
 ------------------------------
 
-Top-level runs at line rate with trailers and fast receive clocks, and a reading of the
-constraints, found the cases below after the release.
+Top-level runs at line rate with trailers and fast receive clocks, a reading of the
+constraints and a top-level run with many triggers in one frame found the cases below after the
+release.
 
 .. list-table::
    :header-rows: 1
@@ -563,3 +564,14 @@ constraints, found the cases below after the release.
        slacks and the pointer skew.
      - ``make synth-pcs_rx`` on the large build, and the layout of the small build's dzh_pcs_rx
        (Synthesis and timing, Clock crossings)
+   * - 46
+     - A 10G feed frame of 1,458 bytes carries ten triggers 35 cycles apart for one immediate
+       session on an idle 25G order port. Every started order kept its place in the port's log
+       hold of eight until its trigger verdict, so the ninth order started 81 cycles after its
+       field, after the frame's FCS. An abortable order waiting to be sent again held the hold in
+       the same way for the other sessions of its port.
+     - major
+     - The log hold of each order port has LOG_ORDERS entries, the log room that risk reserves,
+       so a start or queue drop never looks at the hold.
+     - ``ord_pending_starts``, ``ord_small_pending_starts``, ``ord_resend_others`` and
+       ``ord_small_resend_others``, and at the top level the 25 tests of ``dv/lists/top_start.tests`` (each fails on the old RTL)

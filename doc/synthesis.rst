@@ -223,10 +223,10 @@ period, and levels count the cells between the launch and capture points of the 
      - ``dec.copy`` input to ``u_check.item_s1``
    * - dzh_ord
      - ``u_ord``
-     - 500,732
-     - 70,332
-     - 324.8
-     - 34
+     - 531,084
+     - 73,682
+     - 409.7
+     - 32
      - ``risk.order`` input to ``risk.tx_start`` output
    * - dzh_pcs_tx
      - ``g_port[0]``
@@ -259,8 +259,12 @@ and 139,498 cells and 1,934.2 ps to the figures above, and the dzh_host run took
 loaded machine. dzh_ord grew by a fifth, mostly from the 16-bit range check of the settle on each
 of the 256 verdict table entries, the settle check on every pending order and the queue of waiting
 order port segments. The dzh_ord row was measured again after the resend of orders aborted for
-a pending verdict was added, which took the unit from 478,001 cells and 404.1 ps to the figures
-above (64 minutes beside a CI run and a layout). dzh_feed was not synthesized again after that change, so its row predates
+a pending verdict was added, which took the unit from 478,001 cells and 404.1 ps to 500,732 cells
+and 324.8 ps (64 minutes beside a CI run and a layout), and again after the log hold of each order
+port grew to LOG_ORDERS entries and no start waited for it any more, which gave the figures above
+(26 minutes beside a layout). The larger hold accounts for most of the 30,352 added cells. The
+worst path still runs from ``risk.order`` to ``risk.tx_start``, over 32 levels in place of 34,
+now that the start choice does not take in the hold count. dzh_feed was not synthesized again after that change, so its row predates
 the settle slots of dzh_feed.
 
 The dzh_pcs_tx row was measured by ``make synth-pcs_tx`` after the RS-FEC transmit path was added,

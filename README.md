@@ -40,10 +40,11 @@ known issues with its figure and reason.
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
 issues), with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC
 transmit path, the decision field copies that give dzh_risk its margin, the first timing of the
-whole large build and more layout blocks. It also mends the faults of design review rows 43 to 45
+whole large build and more layout blocks. It also mends the faults of design review rows 43 to 46
 (Dezhou-T2T design review, Faults found after the release): a feed line record now keeps the
 verdict that comes with or just before its packet's first beat, an abortable order aborted for a
-pending verdict is sent again once its trigger is good, and the RX clock crossings are timed. The
+pending verdict is sent again once its trigger is good, the RX clock crossings are timed, and an
+order start no longer waits behind earlier orders whose trigger verdict is open. The
 table above gives the figures of the release itself. The figures of the later work are under
 Measured results. The last clean-clone `bash .ci/run` with an empty HOME, on 1b609d6
 with all eight cores while a layout and a synthesis ran beside it, passed in 52.7 minutes: lint
@@ -182,6 +183,8 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Order start after risk on an idle port | the next cycle | `ord_latency`, `ord_latency_25g` |
 | Abortable release against its formula | 64 cases over every rate pairing, each start in the predicted cycle, no pending-verdict abort | `ord_release` |
 | Resend after a pending-verdict abort in the order unit | 24 orders whose trigger verdict or RS-FEC settle came after the release's aim, at 10G and 25G trigger and order ports: 24 pending-verdict aborts, 12 orders sent again whole with their sequence number and IPv4 ID, 12 dropped with their range returned, the held session's order and host frame started only after the resend or drop, another session's order not held; fails on the RTL before the resend | `ord_resend`, `ord_small_resend` |
+| Immediate orders while earlier orders of their port wait for a trigger verdict, at the top level | three 1,458-byte frames with ten triggers 35 cycles apart at four seeds: 21 cycles at a 10G feed and 25G order port at 0 and +-100 ppm, 21 to 23 at 10G/10G, and 21 with nine triggers a frame at 25G/25G; 11 orders of one session while an abortable order of another waits to be sent again or dropped: 21 to 22 cycles (targets 24 and 28) | `dv/lists/top_start.tests` (`start_pending_*`, `start_resend_*`, `start_drop_*`) |
+| Order starts with open trigger verdicts in the order unit | 16 and 12 orders started at an idle port while every verdict was held back, at 10G and 25G, each in its arrival cycle; 14 orders of another session behind an order waiting to be sent again, at every rate pairing | `ord_pending_starts`, `ord_resend_others` and their small-build versions |
 | Trigger frames with 0 to 600 bytes after the IPv4 datagram at the top level | 40 orders per run on abortable sessions of both order ports, every order of a good trigger whole exactly once with its sequence number and IPv4 ID, resent 11 to 13 cycles after the trigger's last byte after 23 to 37 pending-verdict aborts per run (PENDING_ABORTS equal to the attempts), every order of a failed trigger kept from leaving with a valid FCS (8 and 14 failed triggers), and 10 session host frames leaving after the resent order before them, next in sequence; each fails on the RTL before the resend | `trailer_f10o25`, `trailer_f10o10`, `trailer_f25o25`, `trailer_bad_fcs`, `trailer_bad_fcs_f25o25`, `trailer_host_behind`, `trailer_small` |
 | Feed packet whose verdict comes with its first payload beat | line A of both venues at 25G and +100 ppm, 8,000 64-byte frames per port: 0 and 7 packets of venues 0 and 1 in `admit_tainted` and 7 and 2 in `admit_above` had their first payload beat and verdict at the feed in one cycle, and every tainted event, gap event and decision came as the model predicts; before the fix 3 tainted events were lost in `admit_tainted` and both venues stopped decoding in `admit_above` (14,257 gap events missing) | `admit_tainted`, `admit_above` |
 | Feed line records loaded in the cycle of their verdict, or a cycle after it | bad, held and settled one-beat packets at the head, through the record queue and through the record RAM, each as the testbench model predicts; each test fails on the line before the fix | `feed_first_verdict_bad`, `feed_first_verdict_hold`, `feed_first_settle`, `feed_first_verdict_early` |
@@ -275,7 +278,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Issue | Reason |
 |---|---|
 | dzh_risk timing margin | `make synth-risk` now meets the clock by 359.4 ps, 59.4 ps above the 300 ps margin, with the decision fields in 12 copies (Synthesis and timing, Results). ABC still buffers one tag copy bit with 12 BUFx2 cells, and this figure has moved by more than 100 ps with unrelated changes before, so the margin is thin. In the whole run of `make synth` on the current RTL it meets the clock by 426.7 ps when timed alone and by 559.3 ps between its own flops, with 949.2 ps on the path from the decision copies of dzh_trig. |
-| dzh_ord size | 478,001 cells and 404.1 ps when timed alone (`make synth-ord`) with the settle events of the RS-FEC ports, a fifth more than the 397,441 cells before them, mostly for the range check of a settle on each of the 256 verdict table entries. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord, and by 1,585.1 ps in the whole run of `make synth`, where dzh_ord timed alone gave 466.8 ps. |
+| dzh_ord size | 531,084 cells and 409.7 ps when timed alone (`make synth-ord`). The settle events of the RS-FEC ports took it from 397,441 to 478,001 cells, mostly for the range check of a settle on each of the 256 verdict table entries, the resend of orders aborted for a pending verdict to 500,732, and the log hold of LOG_ORDERS entries per order port to 531,084. `risk.tx_start` is driven combinationally from `risk.order` over 30 levels, because a bypassing order starts in its arrival cycle. The loop through dzh_risk meets the clock by 1,697.7 ps in the large link of dzh_trig, dzh_risk and dzh_ord, and by 1,585.1 ps in the whole run of `make synth`, where dzh_ord timed alone gave 466.8 ps. |
 | Whole-design synthesis | `make synth` times the whole large build, but takes about two hours on two cores, so it is run by hand and not in CI. Its crossing search follows the nets that one instance drives into another, so it finds no crossing from dzh_pcs_rx to dzh_ts, whose `rx_sof` taps are formed by six AND cells at the top level. Those paths are covered by the timing of the whole design, whose worst path has 559.3 ps, and a separate OpenSTA search through the six cells gave 2,878.9 ps or more. |
 | Cover points not hit | A packet dropped on arrival for a full line at the top level is shown by the feed unit tests only, because the reference model releases a full line at once and cannot predict how fast the decoder drains it (`dv/coverage/bins.known`). REJ_NO_STATE is excluded as unreachable from the ports (`dv/coverage/exclusions.tsv`, with the argument in the risk part of the specification and `risk_prefetch_prove`). |
 | 10G back-to-back host frames | At 10G the next frame of an order port starts only after the previous frame's end_commit, because pcs_tx still holds up to 19 cycles of line time when the last beat is taken, and an earlier choice made an order wait for two host frames (`large25_host_frames_o10`, 91 cycles against 73). Back-to-back host frames therefore start 1 to 2 cycles after the line time of the frame before, and `order_host_b2b_o10` fails its bound of 0 (`dv/lists/top_25g.known`). |
@@ -297,7 +300,5 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
 | Layout of the dzh_feed line buffer block on the current RTL | Two layouts of `u_feed.u_line_a` with the verdict fix of design review row 43 (33,949 cells, 642.8 ps before placement) missed sign-off, so the layout figures of that block in Measured results are of the RTL before the fix. The first, at 40 % utilisation, stopped in detailed placement with nine upsized flops that found no legal site. The second, at 35 %, ended global route with 46,266 cells and -22.6 ps of setup slack at WC on the `payload` to `head` path through hold buffers (80.1 ps after extraction in the layout of the earlier RTL), and its detailed router left 16,060 violations after the first pass and reached 23.0 GB with four threads, the memory of the machine, so it was stopped after 48 minutes of detailed routing. A run with fewer threads, alone on the machine, is the next step (Synthesis and timing, Block layouts). |
 | RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
-| Order start behind an order with a late verdict | An order keeps its place in its port's hold of eight until it has ended, and an order aborted for a pending verdict, or sent whole before its verdict, has not ended until its verdict comes. If seven later orders of the port start meanwhile, the next start waits for the log (Dezhou-T2T interface specification, Orders, Order log). No test reaches this. |
-| dzh_ord timing margin | `make synth-ord` on the RTL with the resend gives 500,732 cells and 324.8 ps before placement over 34 levels from `risk.order` to `risk.tx_start`, inside the 300 ps margin but 79.3 ps less than before the resend. Synthesized alone with the port delays of a unit instance, the order port `u_ord.g_port[4].u_port` keeps 168.1 ps from `host_desc` to `alloc_seq`, against 187.6 ps before the resend. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |

@@ -91,10 +91,7 @@ module dzh_feed_line
       in_data[c] = wide_data[8*c+:8] | wide_data[8*(c+COLS)+:8];
       in_keep[c] = wide_keep[c] | wide_keep[c+COLS];
     end
-    in_bytes = '0;
-    for (int l = 0; l < LANES; l++) begin
-      in_bytes = in_bytes + (COL_W + 1)'(payload.keep[l]);
-    end
+    in_bytes = lane_count(payload.keep);
   end
 
   // packet admission
@@ -107,8 +104,10 @@ module dzh_feed_line
   assign in_room_base = (payload.valid && payload.first) ? OFS_W'(MAX_PAYLOAD) : in_room;
   assign in_col = in_base[COL_W-1:0];
   assign in_new_end = in_base + OFS_W'(in_bytes);
-  // the room left is kept beside the end, so the overflow test needs no adder
-  assign beat_overflow = beat_in_packet && ((OFS_W + 1)'(in_bytes) > (OFS_W + 1)'(in_room_base));
+  // The room left is kept beside the end, so the overflow test needs no adder. A first beat
+  // always has room, and a room of 64 bytes or more takes any beat.
+  assign beat_overflow = beat_in_packet && !payload.first && in_room[OFS_W-1:COL_W+1] == '0 &&
+      in_bytes > in_room[COL_W:0];
   assign beat_ends = beat_in_packet && (payload.last || payload.cut || beat_overflow);
   assign row_complete = beat_in_packet && !beat_overflow && ({1'b0, in_col} + in_bytes >= (COL_W + 1)'(COLS));
   assign row_final = beat_in_packet && (beat_overflow ? (in_col != '0) :
@@ -140,6 +139,12 @@ module dzh_feed_line
 
   // head of line
   dzh_feed_packet_t incoming;
+  dzh_feed_packet_t incoming_seen;
+  dzh_feed_packet_t in_seen;
+  record_t rq_data_seen[2];
+  logic before_hit;
+  logic verdict_hit;
+  logic settle_hit;
   /* verilator lint_off UNUSEDSIGNAL */  // reason and length are not needed here
   dzh_verdict_t verdict_before;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -167,9 +172,25 @@ module dzh_feed_line
   localparam int SHAPES = 4;
 
   shape_e head_shape;
-  logic [OFS_W-1:0] shape_len[SHAPES];
+  logic [OFS_W-1:0] shape_behind[SHAPES];
+  logic [COL_W:0] shape_bytes[SHAPES];
   logic [TAKE_W:0] shape_count[SHAPES];
   logic [SHAPES-1:0] shape_whole;
+  logic [SHAPES-1:0] shape_some;
+
+  // the verdict and settle event of this cycle reach every record the head can come from
+  function automatic dzh_feed_packet_t packet_seen(dzh_feed_packet_t packet);
+    logic verdict_seen;
+    logic settle_seen;
+    verdict_seen = verdict_matches(verdict, packet.port, packet.frame_id);
+    settle_seen  = settle_within(settle, packet.port, packet.frame_id);
+    return verdict_apply(packet, verdict_seen, verdict, settle_seen, settle);
+  endfunction
+
+  // the matches of the incoming packet are compared with the beat side by side
+  assign before_hit = verdict_matches(verdict_before, payload.port, payload.frame_id);
+  assign verdict_hit = verdict_matches(verdict, payload.port, payload.frame_id);
+  assign settle_hit = settle_within(settle, payload.port, payload.frame_id);
 
   always_comb begin
     incoming = '{
@@ -182,17 +203,20 @@ module dzh_feed_line
         overflow: 1'b0
     };
     // a frame whose payload starts in its closing beat has its verdict a cycle before that beat
-    incoming = packet_verdict(incoming, verdict_before, '0);
+    incoming = verdict_apply(incoming, before_hit, verdict_before, 1'b0, '0);
+    incoming_seen = verdict_apply(incoming, verdict_hit, verdict, settle_hit, settle);
 
-    // the newest packet is never in the RAM, so a line of one packet reads its record from flops
+    // The newest packet is never in the RAM, so a line of one packet reads its record from
+    // flops. Each source already has the verdict and settle event of this cycle, so that a
+    // packet finished in the cycle one arrives still sees it.
     if (record_count == 0) begin
-      head_record = '{packet: incoming, len: '0, cut: 1'b0};
+      head_record = '{packet: incoming_seen, len: '0, cut: 1'b0};
       have_head = accept_new;
     end else if (record_count == 1) begin
-      head_record = in_rec;
+      head_record = '{packet: in_seen, len: in_rec.len, cut: in_rec.cut};
       have_head = 1'b1;
     end else begin
-      head_record = rq_data[0];
+      head_record = rq_data_seen[0];
       have_head = rq_valid[0] && rq_index[0] == record_rd;
     end
     head_receiving = (record_count == 0) ? accept_new : ((record_count == 1) && in_active);
@@ -215,10 +239,6 @@ module dzh_feed_line
       head_shape = SHAPE_STORED;
     end
 
-    // verdicts and settle events are forwarded so that a packet finished in the cycle one
-    // arrives still sees it
-    head_record.packet = packet_verdict(head_record.packet, verdict, settle);
-
     from_queue = queue_count != '0 && (queue_row[queue_rd] == rd_row);
     from_write = !from_queue && (rd_row == write_row);
     count_cap = (rd_ofs == '0) ? (TAKE_W + 1)'(COLS) : (TAKE_W + 1)'(BEAT_BYTES);
@@ -231,23 +251,74 @@ module dzh_feed_line
 
     // The count is worked out for every length the head can have, and the admission of a new
     // packet, which comes late, only selects one. An overflowing beat never starts a packet.
-    shape_len[SHAPE_HELD] = in_end;
-    shape_len[SHAPE_FIRST] = OFS_W'(in_bytes);
-    shape_len[SHAPE_MORE] = in_end + OFS_W'(in_bytes);
-    shape_len[SHAPE_STORED] = head_record.len;
+    // The bytes past the read offset are the old end less the offset, found ahead, plus the
+    // input bytes. The cap is at most 32, so only the low bits are added late, and their carry
+    // tells whether the high bits come out zero.
+    behind_first = '0 - rd_ofs;
+    behind_more = in_end - rd_ofs;
+    shape_behind[SHAPE_HELD] = behind_more;
+    shape_behind[SHAPE_FIRST] = behind_first;
+    shape_behind[SHAPE_MORE] = behind_more;
+    shape_behind[SHAPE_STORED] = head_record.len - rd_ofs;
+    shape_bytes[SHAPE_HELD] = '0;
+    shape_bytes[SHAPE_FIRST] = in_bytes;
+    shape_bytes[SHAPE_MORE] = in_bytes;
+    shape_bytes[SHAPE_STORED] = '0;
     for (int k = 0; k < SHAPES; k++) begin
-      logic [OFS_W-1:0] shape_avail;
-      shape_avail = shape_len[k] - rd_ofs;
-      shape_count[k] = (shape_avail < OFS_W'(count_cap)) ? (TAKE_W + 1)'(shape_avail) : count_cap;
-      shape_whole[k] = shape_avail <= OFS_W'(count_cap);
+      logic [TAKE_W-1:0] low;
+      logic carry;
+      logic high_zero;
+      {carry, low} = {1'b0, shape_behind[k][TAKE_W-1:0]} + (TAKE_W + 1)'(shape_bytes[k]);
+      high_zero = carry ? &shape_behind[k][OFS_W-1:TAKE_W] : shape_behind[k][OFS_W-1:TAKE_W] == '0;
+      shape_count[k] = (high_zero && {1'b0, low} < count_cap) ? {1'b0, low} : count_cap;
     end
     count = shape_count[head_shape];
+
+    // Whether the head ends within the cap and whether it shows a byte at all are given as
+    // ranges of the input byte count, worked out ahead, so the count meets only small compares.
+    // A distance of less than 64 adds the bytes without a wrap. A distance of 64 or less short
+    // of the wrap reaches zero after exactly the bytes left to the wrap, and any other distance
+    // stays above the cap.
+    for (int k = 0; k < SHAPES; k++) begin
+      logic [OFS_W-TAKE_W-1:0] high;
+      logic [TAKE_W-1:0] low;
+      logic [TAKE_W:0] to_wrap;
+      logic [TAKE_W:0] bytes;
+      logic [TAKE_W:0] from;
+      logic [TAKE_W:0] to;
+      logic none;
+      logic [TAKE_W:0] zero_at;
+      logic zero_seen;
+      high = shape_behind[k][OFS_W-1:TAKE_W];
+      low = shape_behind[k][TAKE_W-1:0];
+      to_wrap = (TAKE_W + 1)'(2 ** TAKE_W) - {1'b0, low};
+      bytes = (TAKE_W + 1)'(shape_bytes[k]);
+      if (high == '0) begin
+        none = {1'b0, low} > count_cap;
+        from = '0;
+        to = count_cap - {1'b0, low};
+        zero_seen = low == '0;
+        zero_at = '0;
+      end else if (&high) begin
+        none = 1'b0;
+        from = to_wrap;
+        to = to_wrap + count_cap;
+        zero_seen = 1'b1;
+        zero_at = to_wrap;
+      end else begin
+        none = 1'b1;
+        from = '0;
+        to = '0;
+        zero_seen = 1'b0;
+        zero_at = '0;
+      end
+      shape_whole[k] = !none && bytes >= from && bytes <= to;
+      shape_some[k] = count_cap != '0 && !(zero_seen && bytes == zero_at);
+    end
 
     // Input bytes take only the columns after the unread part of the write row, because the
     // input may wrap into columns that the reader has still to take from the write row. The
     // first beat of a packet starts at offset 0, so both cases are compared ahead.
-    behind_first = '0 - rd_ofs;
-    behind_more = in_end - rd_ofs;
     for (int c = 0; c < COLS; c++) begin
       logic [COL_W-1:0] distance;
       logic             after;
@@ -261,7 +332,7 @@ module dzh_feed_line
     head = '0;
     head.eop = head_ended && shape_whole[head_shape];
     head.cut = head.eop && head_cut;
-    head.valid = have_head && (count != 0 || head.eop);
+    head.valid = have_head && (shape_some[head_shape] || head.eop);
     head.lo = rd_ofs;
     head.count = count[TAKE_W-1:0];
     head.data = from_queue ? queue_data[queue_rd] : bypass_data;
@@ -412,7 +483,6 @@ module dzh_feed_line
   end
 
   // packet records
-  dzh_feed_packet_t in_seen;
   logic record_write;
   logic [ROW_W:0] end_rows;
   logic [ROW_W:0] done_rows;
@@ -421,7 +491,6 @@ module dzh_feed_line
 
   always_comb begin
     logic [OFS_W-1:0] end_len;
-    in_seen = packet_verdict(in_rec.packet, verdict, settle);
 
     // the newest record moves to the RAM when the next packet is admitted
     record_write = accept_new &&
@@ -459,7 +528,6 @@ module dzh_feed_line
   logic [1:0] rq_valid_next;
   logic [REC_W-1:0] rq_index_next[2];
   record_t rq_data_next[2];
-  record_t rq_data_seen[2];
   record_t record_read_seen;
   record_t record_write_seen;
   logic [1:0] through_case;
@@ -470,7 +538,7 @@ module dzh_feed_line
   function automatic record_t with_verdict(record_t record);
     record_t result;
     result = record;
-    result.packet = packet_verdict(record.packet, verdict, settle);
+    result.packet = packet_seen(record.packet);
     return result;
   endfunction
 
@@ -506,10 +574,13 @@ module dzh_feed_line
     end
   end
 
+  // A verdict that comes after the next packet has started still reaches a queued record. The
+  // head reads these records, so they are kept apart from the logic that takes done.
+  assign in_seen = packet_seen(in_rec.packet);
+  assign rq_data_seen[0] = with_verdict(rq_data[0]);
+  assign rq_data_seen[1] = with_verdict(rq_data[1]);
+
   always_comb begin
-    // a verdict that comes after the next packet has started still reaches a queued record
-    rq_data_seen[0] = with_verdict(rq_data[0]);
-    rq_data_seen[1] = with_verdict(rq_data[1]);
     record_read_seen = with_verdict(record_read_settled);
     record_write_seen = record_ram_wdata;
 
@@ -586,7 +657,7 @@ module dzh_feed_line
     end
     // the verdict or settle of the packet's own frame can come with its first beat
     if (accept_new) begin
-      in_rec.packet <= packet_verdict(incoming, verdict, settle);
+      in_rec.packet <= incoming_seen;
       in_rec.cut <= 1'b0;
     end else begin
       in_rec.packet <= in_seen;

@@ -120,17 +120,18 @@ package dzh_feed_pkg;
   // A waiting good verdict is no verdict yet and only marks the record for its settle event,
   // which makes it final. Reason and length are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dzh_feed_packet_t packet_verdict(dzh_feed_packet_t packet,
-                                                      dzh_verdict_t verdict, dzh_settle_t settle);
+  function automatic dzh_feed_packet_t verdict_apply(dzh_feed_packet_t packet, logic verdict_hit,
+                                                     dzh_verdict_t verdict, logic settle_hit,
+                                                     dzh_settle_t settle);
     /* verilator lint_on UNUSEDSIGNAL */
     dzh_feed_packet_t result;
     result = packet;
-    if (packet.verdict_waiting && settle_covers(settle, packet.port, packet.frame_id)) begin
+    if (packet.verdict_waiting && settle_hit) begin
       result.verdict_waiting = 1'b0;
       result.verdict_valid   = 1'b1;
       result.verdict_good    = !settle.cancel;
     end
-    if (verdict.valid && verdict.port == packet.port && verdict.frame_id == packet.frame_id) begin
+    if (verdict_hit) begin
       if (verdict.good && verdict.waiting) begin
         result.verdict_waiting = 1'b1;
       end else begin
@@ -139,6 +140,81 @@ package dzh_feed_pkg;
       end
     end
     return result;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic verdict_matches(dzh_verdict_t verdict, logic [PORT_W-1:0] port,
+                                           logic [FRAME_ID_W-1:0] frame_id);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return verdict.valid && verdict.port == port && verdict.frame_id == frame_id;
+  endfunction
+
+  // Frame id a is below b. The bits are merged in halves, so the compare builds as a tree of
+  // gates and not as a carry chain.
+  function automatic logic id_below(logic [FRAME_ID_W-1:0] a, logic [FRAME_ID_W-1:0] b);
+    logic [FRAME_ID_W-1:0] below;
+    logic [FRAME_ID_W-1:0] same;
+    below = ~a & b;
+    same  = ~(a ^ b);
+    for (int span = 1; span < FRAME_ID_W; span = 2 * span) begin
+      for (int i = 0; i + span < FRAME_ID_W; i = i + 2 * span) begin
+        below[i] = below[i+span] || (same[i+span] && below[i]);
+        same[i]  = same[i+span] && same[i];
+      end
+    end
+    return below[0];
+  endfunction
+
+  // The same test as settle_covers, made of compares against the frame id that run beside each
+  // other, because the frame id can come late. A range whose last id is below its first wraps
+  // past zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic settle_within(dzh_settle_t settle, logic [PORT_W-1:0] port,
+                                         logic [FRAME_ID_W-1:0] frame_id);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic from_first;
+    logic to_last;
+    logic wraps;
+    from_first = !id_below(frame_id, settle.first_id);
+    to_last = !id_below(settle.last_id, frame_id);
+    wraps = id_below(settle.last_id, settle.first_id);
+    return settle.valid && settle.port == port &&
+        (wraps ? from_first || to_last : from_first && to_last);
+  endfunction
+
+  function automatic dzh_feed_packet_t packet_verdict(dzh_feed_packet_t packet,
+                                                      dzh_verdict_t verdict, dzh_settle_t settle);
+    logic verdict_hit;
+    logic settle_hit;
+    verdict_hit = verdict_matches(verdict, packet.port, packet.frame_id);
+    settle_hit  = settle_covers(settle, packet.port, packet.frame_id);
+    return verdict_apply(packet, verdict_hit, verdict, settle_hit, settle);
+  endfunction
+
+  // full adder of three bits of one weight, carry and sum
+  function automatic logic [1:0] add_bits(logic a, logic b, logic c);
+    return {(a & b) | (c & (a ^ b)), a ^ b ^ c};
+  endfunction
+
+  // The lanes of a beat are counted in a carry-save tree of full adders, which builds shallower
+  // than a sum of the keep bits. The tree is laid out for 16 lanes.
+  function automatic logic [COL_W:0] lane_count(logic [LANES-1:0] keep);
+    logic [1:0] ones[5];
+    logic [1:0] ones_left[2];
+    logic [1:0] twos[2];
+    logic [1:0] twos_left;
+    logic [1:0] fours;
+    for (int i = 0; i < 5; i++) begin
+      ones[i] = add_bits(keep[3*i], keep[3*i+1], keep[3*i+2]);
+    end
+    ones_left[0] = add_bits(ones[0][0], ones[1][0], ones[2][0]);
+    ones_left[1] = add_bits(ones[3][0], ones[4][0], keep[15]);
+    twos[0] = add_bits(ones[0][1], ones[1][1], ones[2][1]);
+    twos[1] = add_bits(ones[3][1], ones[4][1], ones_left[0][1]);
+    twos_left = add_bits(twos[0][0], twos[1][0], ones_left[1][1]);
+    fours = add_bits(twos[0][1], twos[1][1], twos_left[1]);
+    return (COL_W + 1)'({fours, twos_left[0], 1'b0}) + (COL_W + 1)'(ones_left[0][0]) +
+        (COL_W + 1)'(ones_left[1][0]);
   endfunction
 
   function automatic logic [3:0] width_bytes(logic [1:0] code);

@@ -2612,6 +2612,33 @@ module dzh_ord_tb;
   int resend_dropped;
   int resend_pending  [NUM_PORTS];
 
+  // a kept order goes again once its trigger is good and is dropped once it is bad, and the
+  // next order of its session follows with the right sequence number
+  task automatic check_kept(input order_c o, input order_c same, input bit good, input int port,
+                            input int verdict, inout int sent, inout int dropped);
+    if (good) begin
+      if (!o.resent || o.aborted)
+        fail($sformatf("order %0d on a good trigger was not sent again whole", o.id));
+      else begin
+        sent++;
+        if (o.start != port_free_from(port, verdict + 2))
+          fail($sformatf("order %0d sent again in %0d, expected %0d (verdict %0d)", o.id, o.start,
+                         port_free_from(port, verdict + 2), verdict));
+      end
+      if (!same.sent || same.start <= o.start || same.seq != o.seq + o.bytes)
+        fail($sformatf("order %0d started in %0d with sequence %h behind order %0d sent again in %0d with %h",
+                       same.id, same.start, same.seq, o.id, o.start, o.seq));
+    end else begin
+      if (!o.aborted || o.resent)
+        fail($sformatf("order %0d on a bad trigger was not dropped (sent again %0d)", o.id,
+                       o.resent));
+      else dropped++;
+      if (!same.sent || same.start < verdict + 3 || same.seq != o.seq)
+        fail($sformatf("order %0d started in %0d with sequence %h after the drop of order %0d with %h (verdict %0d)",
+                       same.id, same.start, same.seq, o.id, o.seq, verdict));
+    end
+  endtask
+
   task automatic resend_case(bit rx_25g, bit tx_25g, bit good, int session, bit from_fec = 1'b0);
     trigger_c t;
     trigger_c behind_trigger;
@@ -2706,27 +2733,7 @@ module dzh_ord_tb;
     if ((o.resent ? o.first_end : o.end_cycle) >= verdict)
       fail($sformatf("order %0d ended in %0d, not before its verdict in %0d", o.id,
                      o.resent ? o.first_end : o.end_cycle, verdict));
-    if (good) begin
-      if (!o.resent || o.aborted)
-        fail($sformatf("order %0d on a good trigger was not sent again whole", o.id));
-      else begin
-        resend_sent++;
-        if (o.start != port_free_from(port, verdict + 2))
-          fail($sformatf("order %0d sent again in %0d, expected %0d (verdict %0d)", o.id, o.start,
-                         port_free_from(port, verdict + 2), verdict));
-      end
-      if (!same.sent || same.start <= o.start || same.seq != o.seq + o.bytes)
-        fail($sformatf("order %0d started in %0d with sequence %h behind order %0d sent again in %0d with %h",
-                       same.id, same.start, same.seq, o.id, o.start, o.seq));
-    end else begin
-      if (!o.aborted || o.resent)
-        fail($sformatf("order %0d on a bad trigger was not dropped (sent again %0d)", o.id,
-                       o.resent));
-      else resend_dropped++;
-      if (!same.sent || same.start < verdict + 3 || same.seq != o.seq)
-        fail($sformatf("order %0d started in %0d with sequence %h after the drop of order %0d with %h (verdict %0d)",
-                       same.id, same.start, same.seq, o.id, o.seq, verdict));
-    end
+    check_kept(o, same, good, port, verdict, resend_sent, resend_dropped);
     if (h.start <= same.start || h.start <= verdict)
       fail($sformatf("host frame %0d of session %0d started in %0d, order %0d in %0d, verdict %0d",
                      h.id, session, h.start, same.id, same.start, verdict));
@@ -2955,27 +2962,7 @@ module dzh_ord_tb;
              x.id, i, other_session, x.arrival, x.start, port_free_from(port, x.arrival),
              delay, verdict));
     end
-    if (good) begin
-      if (!o.resent || o.aborted)
-        fail($sformatf("order %0d on a good trigger was not sent again whole", o.id));
-      else begin
-        others_sent++;
-        if (o.start != port_free_from(port, verdict + 2))
-          fail($sformatf("order %0d sent again in %0d, expected %0d (verdict %0d)", o.id,
-                         o.start, port_free_from(port, verdict + 2), verdict));
-      end
-      if (!same.sent || same.start <= o.start || same.seq != o.seq + o.bytes)
-        fail($sformatf("order %0d started in %0d with sequence %h behind order %0d sent again in %0d with %h",
-                       same.id, same.start, same.seq, o.id, o.start, o.seq));
-    end else begin
-      if (!o.aborted || o.resent)
-        fail($sformatf("order %0d on a bad trigger was not dropped (sent again %0d)", o.id,
-                       o.resent));
-      else others_dropped++;
-      if (!same.sent || same.start < verdict + 3 || same.seq != o.seq)
-        fail($sformatf("order %0d started in %0d with sequence %h after the drop of order %0d with %h (verdict %0d)",
-                       same.id, same.start, same.seq, o.id, o.seq, verdict));
-    end
+    check_kept(o, same, good, port, verdict, others_sent, others_dropped);
     check_log_order(list, from, status);
   endtask
 

@@ -1537,8 +1537,9 @@ layout run times of dzh_ts and dzh_parse, and it does not account for macros.
 ``u_host_u_slow_g_port_0_u_port``, ``g_venue_0_u_book_unit_u_lookup`` and
 ``g_venue_0_u_feed_u_line_a`` were synthesized again before their layouts. The slow-path port
 block has 2,428 cells more than before, on the RTL that holds slow-path frames for their settle
-event. The line buffer block has 14,695 cells more than before and 3,883 flops, on the RTL that keeps
-waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle).
+event. The line buffer block had 14,695 cells more than before and 3,883 flops, on the RTL that keeps
+waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle). Its
+row gives the current line RTL (Block layouts).
 
 .. list-table:: Layout blocks
    :header-rows: 1
@@ -1571,11 +1572,11 @@ waiting verdicts in the packet records and applies settle events to them (dzh_fe
    * - dzh_feed
      - ``g_venue_0_u_feed_u_line_a``
      - 2
-     - 33,580
+     - 33,162
      - 7
-     - 524.7
-     - 29
-     - 275
+     - 788.7
+     - 26
+     - 272
    * - dzh_feed
      - ``g_venue_0_u_feed_u_walk``
      - 1
@@ -1675,11 +1676,11 @@ waiting verdicts in the packet records and applies settle events to them (dzh_fe
    * - dzh_ord
      - ``u_ord_u_log``
      - 1
-     - 30,708
+     - 8,188
      - 0
-     - 1,739.4
-     - 3
-     - 250
+     - 1,684.3
+     - 5
+     - 54
    * - dzh_ord
      - ``u_ord_u_txi``
      - 1
@@ -1761,14 +1762,15 @@ waiting verdicts in the packet records and applies settle events to them (dzh_fe
      - 18
      - 75
 
-Seven blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
+Six blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
 and would need about 18 GB, so it cannot be laid out on this machine at full size. Its 13,074
 flops hold the shadow and active copies of the 32 message types and their eight field
 descriptors. ``u_ord.u_verdict`` (39,196), ``u_feed.u_extract`` (37,449), ``u_ord.u_tmpl``
-(35,037), ``u_host.u_rej`` (31,602) and ``u_ord.u_log`` (30,708) are over the size by 2 to 31 %,
-and each run is estimated to take longer than that of dzh_parse. ``u_feed.u_line_a`` (33,580)
-grew over the size with the settle path and was taken into layout all the same (see Block
-layouts).
+(35,037) and ``u_host.u_rej`` (31,602) are over the size by 5 to 31 %, and each run is estimated
+to take longer than that of dzh_parse. ``u_feed.u_line_a`` (33,162) grew over the size with the
+settle path and was taken into layout all the same (see Block layouts). ``u_ord.u_log`` went from
+30,708 to 8,188 cells when its queue per order port went from eight orders to two, and it has
+not been laid out.
 
 dzh_risk_session is over the size at full size and is given as a block of the small build, with
 two sessions and one order port in place of eight and two. Its stages and field widths are those
@@ -1778,14 +1780,15 @@ of the large build.
 Block layouts
 ^^^^^^^^^^^^^
 
-Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` and 4
-threads. Fourteen blocks meet every sign-off criterion, and their figures are in Results:
-``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``, ``u_host_u_evt``,
-``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``, ``g_venue_0_u_feed_u_intake``,
-``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil``,
-``u_host_u_log``, ``u_host_u_slow_g_port_0_u_port`` and ``g_venue_0_u_feed_u_line_a``. Six of
-them were laid out one after another on a loaded machine, and the last three with 2 threads
-beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
+Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` on 2 to
+4 threads. Thirteen blocks meet every sign-off criterion on the current RTL, and their figures are
+in Results: ``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``,
+``u_host_u_evt``, ``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``,
+``g_venue_0_u_feed_u_intake``, ``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``,
+``u_host_u_axil``, ``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port``. The line buffer block
+``g_venue_0_u_feed_u_line_a`` met it on an earlier line RTL, and no layout of the current one has
+met it (see below). Six of the blocks were laid out one after another on a loaded machine, and the
+last three with 2 threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
 stopped in clock tree synthesis: 1,133 endpoints missed hold by up to 110.8 ps, nearly all of them
 flops written straight from the block's inputs, and the repair reached the 40 % budget with 3,457
 hold buffers placed. The first layout of
@@ -1812,16 +1815,27 @@ extracted parasitics the setup slack of that path is 80.1 ps at WC, and the bloc
 sign-off criterion. The run took 107.4 minutes and 16.5 GB, most of both in detailed route.
 
 That layout predates the current line RTL, in which a new packet record takes the verdict and
-settle event of its first payload beat's cycle and the verdict of the cycle before. The block of
-the current RTL has 33,949 cells and 642.8 ps of slack before placement, and its two layouts
-missed sign-off. The first, at 40 % utilisation, stopped in detailed placement, where nine
-``DFFHQx4`` flops that the placement repair had upsized found no legal site. The second, at the
-35 % that ``syn/config.mk`` now gives the block, placed and built its clock tree, and global route
-ended with 46,266 cells and a worst setup slack of -22.6 ps at WC on the path from ``payload`` to
-``head`` that crosses the block through hold buffers (the same path was at 4.2 ps at that stage
-of the first layout and at 80.1 ps after extraction). Its detailed router left 16,060 violations
-after the first pass and had reached 23.0 GB with 4 threads, the memory of the machine, when it
-was stopped after 48 minutes of detailed routing.
+settle event of its first payload beat's cycle and the verdict of the cycle before. With those
+added, and before the count of the head was reworked, the block had 33,949 cells and 642.8 ps of
+slack before placement, and two layouts missed sign-off. The first, at 40 % utilisation, stopped
+in detailed placement, where nine ``DFFHQx4`` flops that the placement repair had upsized found no
+legal site. The second, at the 35 % that ``syn/config.mk`` now gives the block, ended global route
+with 46,266 cells and -22.6 ps of setup slack at WC on the path from ``payload`` to ``head.valid``
+through hold buffers, and was stopped in detailed route at 23.0 GB with 4 threads. A third run of
+the same netlist with 2 threads reached the same -22.6 ps after global route and was stopped.
+
+The current line RTL applies the verdict and settle event to each source of the head before the
+select, counts the keep lanes in a tree, and gives the head's end and valid as small compares of
+the input byte count against ranges worked out from flops. A Yosys equivalence check of every
+output and next-state bit against the line module before the change found no difference. The
+block now has 33,162 cells and 788.7 ps of slack before placement, with ``settle`` to the head
+verdict bits as the worst path and ``payload`` to ``head.valid`` at 914.8 ps (681.0 ps before).
+Its layout at 35 % with 2 threads met setup and hold after global route (0.01 ps of setup slack
+at WC after the repair, which started from -94.6 ps on the same ``payload`` to ``head`` paths
+through hold buffers, and 0.42 ps of hold slack). The detailed router left 13,471 violations after
+its first pass, and the kernel stopped it for lack of memory at 24.3 GB, 65 minutes into detailed
+route, during the second pass. So no layout of the current line RTL meets sign-off. A further run
+would need a machine with more memory than the 24 GB here.
 
 The blocks with columns of fakeram macros are laid out on a die sized to their macros, and a
 script of their own, ``syn/pnr_bank_macros.tcl``, places the macros in place of the flow's macro

@@ -251,7 +251,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_host order log block `u_host.u_log` with its buffer macro (4,137 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,422.4 and 21.3 ps at WC, 1,711.9 and 9.1 ps at BC | `syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`, `make pnr PNR_UNIT=u_host_u_log`, `make pnr-report` |
 | Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout), standing for the six slow-path ports | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: stops in clock tree synthesis, where hold is missed by up to 752.6 ps on 1,294 endpoints and the repair stops at the 40 % budget with 8,441 hold buffers placed and 534.9 ps still missing (see Layout of the large units) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
-| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues, on the line RTL before the verdict fix of design review row 43 (the two layouts of the current RTL missed, see Layout of the large units) | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
+| Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues, on the line RTL before the verdict fix of design review row 43 (no layout of the current RTL meets sign-off, see Layout of the dzh_feed line buffer block on the current RTL) | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
 passed, in 48 minutes with four jobs, builds included. The 16 host frame runs at seeds 2 and 3
@@ -288,7 +288,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Fourteen blocks meet sign-off: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake, arbiter and line buffer, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block, at 33,580 cells with the settle path, meets it with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, six are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Thirteen blocks meet sign-off on the current RTL: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block met it on the line RTL before the verdict fix of design review row 43, at 33,580 cells, with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. No layout of its current RTL meets sign-off (see Layout of the dzh_feed line buffer block on the current RTL). The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, five are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the reader's rewind and corrected replay are not in the RTL, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The interface specification (RS-FEC links, Codeword buffer and replay) gives the design. Of its registers only CORRECT.BYPASS is in the RTL, where it is held and read back but has no effect because there is no rewind, and REWINDS, BEHIND and OVERRUNS read as zero. The FIFO entries are not yet 16 bytes. Of it only the codeword buffer, `dzh_fec_buf` (1,024 words in rows of four in `dzh_ram_sp`), is written, with its bound checker and the proof `fec_buf_prove` of its read point and data in `make formal`. Nothing instantiates it yet, so it is in neither build's file list. A reader was written and integrated, but it lost four blocks after the start of some frames behind a corrected codeword, left bytes outside a frame after an uncorrectable codeword and returned to the fast path 7,713 and 9,688 cycles after one rewind among 64-byte and 1,500-byte frames, against the target of 2,000, so it was not merged. The replay tests of the top level (`fec_replay_*`, 11 tests) and the model that predicts the rewind and replay are in `make test`, and ten of them fail and are listed in `dv/lists/top_fec.known`. `fec_replay_resets` passes only because nothing replays. The cancel tests and `fec_symbol_errors` set CORRECT.BYPASS, so they keep checking the cancel without a replay once it is built. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
@@ -298,7 +298,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), those with a 25G FEC order port gave the figures in Measured results. The FEC feed runs and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. The FEC block of dzh_pcs_tx, `g_port[0].u_pcs_tx.g_fec.u_fec` (`syn/synth.py --block 'dzh_pcs_tx_fec$dzh_t2t.g_port[0].u_pcs_tx.g_fec.u_fec'`, 1,215.7 ps before placement), was taken into `make pnr PNR_UNIT=g_port_0_u_pcs_tx_g_fec_u_fec` on two cores and was still in detailed route after 90 minutes, so it has no layout figure yet. |
 | CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with the other six cores loaded, spent 123.3 minutes in `make test` alone and was stopped. The longest tests then moved to `make test-long`. A second run, `taskset -c 3,4 bash .ci/run` on a clean clone of d0dcdf3 with an empty HOME and the other six cores loaded by a layout and test runs, was still building the testbenches of `make test` with coverage after 62 minutes and was stopped there. The aim is therefore unmet and has no whole-run figure. |
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
-| Layout of the dzh_feed line buffer block on the current RTL | Two layouts of `u_feed.u_line_a` with the verdict fix of design review row 43 (33,949 cells, 642.8 ps before placement) missed sign-off, so the layout figures of that block in Measured results are of the RTL before the fix. The first, at 40 % utilisation, stopped in detailed placement with nine upsized flops that found no legal site. The second, at 35 %, ended global route with 46,266 cells and -22.6 ps of setup slack at WC on the `payload` to `head` path through hold buffers (80.1 ps after extraction in the layout of the earlier RTL), and its detailed router left 16,060 violations after the first pass and reached 23.0 GB with four threads, the memory of the machine, so it was stopped after 48 minutes of detailed routing. A run with fewer threads, alone on the machine, is the next step (Synthesis and timing, Block layouts). |
+| Layout of the dzh_feed line buffer block on the current RTL | A miss after four layouts of `u_feed.u_line_a` with the verdict fix of design review row 43, so the layout figures of that block in Measured results are of the RTL before the fix. Three ran on the first RTL of the fix (33,949 cells, 642.8 ps before placement): one at 40 % utilisation stopped in detailed placement with nine upsized flops that found no legal site, and two at 35 % ended global route at -22.6 ps of setup slack at WC on the `payload` to `head.valid` path through hold buffers and were stopped in detailed route. The current RTL, which gives the head's count and end from the input byte count by small compares and applies the verdicts before the head select (33,162 cells, 788.7 ps before placement, `payload` to `head.valid` 914.8 ps against 681.0 ps), met setup and hold after global route at 35 % (0.01 ps of setup slack at WC after the repair, 0.42 ps of hold). Its detailed router left 13,471 violations after the first pass and was stopped by the kernel for lack of memory at 24.3 GB with two threads during the second pass, 65 minutes into detailed route. Best figure: 0.01 ps of setup slack at WC after global route, with detailed route unfinished. A run needs a machine with more than the 24 GB of this one (Synthesis and timing, Block layouts). |
 | RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
 | Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |

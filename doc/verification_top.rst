@@ -459,6 +459,21 @@ Tests
      - large
      - Session host frames offered behind orders of trigger frames with 600-byte trailers. Each
        must leave after the whole frame of the order before it, next in sequence.
+   * - ``start_pending_*`` (``dv/lists/top_start.tests``)
+     - large
+     - One immediate session on order port 0 and three feed frames of 1,458 bytes, each with ten
+       20-byte trade messages 140 bytes apart, so every order has left the wire before the next
+       field arrives. Every order must start within 24 cycles of its field at a 25G order port and
+       28 at a 10G one, at 10G/25G (0 and +-100 ppm), 10G/10G and 25G/25G (nine triggers 169 bytes
+       apart in 1,579-byte frames) and four seeds, with fields, sequence numbers and TXS_SENT
+       records as the model gives.
+   * - ``start_resend_*``, ``start_drop_*``
+     - large
+     - An abortable order aborted for a pending verdict waits hundreds of cycles to be sent again
+       behind a long trailer, while 11 orders of an immediate session of the same port start from
+       the other venue. Each must start within 24 or 28 cycles of its field, and the kept order is
+       then sent again whole (TXS_SENT) or dropped (TXS_ABORTED), with the next order of its
+       session next in sequence and PENDING_ABORTS one higher.
    * - ``large25_main``
      - large
      - The main path at every pairing of feed and order port rates (10G or 25G each), set by

@@ -49,7 +49,10 @@ def main():
                 for reg in block["registers"]:
                     used.add(reg["offset"])
                     name = f"{block['name']}{instance if stride else ''}.{reg['name']}"
-                    lines.append(f"reg {block_base + reg['offset']} {reg['access']} {reg.get('reset', '-')} "
+                    # a register with no fixed reset value is read but not compared after reset
+                    reset = reg.get("reset", "none")
+                    reset = "-" if reset == "none" else reset
+                    lines.append(f"reg {block_base + reg['offset']} {reg['access']} {reset} "
                                  f"{field_mask(reg)} {block['name']} {name}")
                 free = [ofs for ofs in range(0, block["size"], 4) if ofs not in used]
                 if free:

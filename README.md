@@ -37,21 +37,20 @@ known issues with its figure and reason.
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design was first synthesized at once after the release (see Measured results) | `make synth-<unit>` |
 | Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and fourteen blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
 
-Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known
-issues), with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC
-transmit path, the decision field copies that give dzh_risk its margin, the first timing of the
-whole large build and more layout blocks. It also mends the faults of design review rows 43 to 46
-(Dezhou-T2T design review, Faults found after the release): a feed line record now keeps the
-verdict that comes with or just before its packet's first beat, an abortable order aborted for a
-pending verdict is sent again once its trigger is good, the RX clock crossings are timed, and an
-order start no longer waits behind earlier orders whose trigger verdict is open. The
-table above gives the figures of the release itself. The figures of the later work are under
-Measured results. The last clean-clone `bash .ci/run` with an empty HOME, on 1b609d6
-with all eight cores while a layout and a synthesis ran beside it, passed in 52.7 minutes: lint
-and elab of both builds, `make test` with 345 tests passed, none failed and 12 known, 97.2 % of
-lines and 96.9 % of branches with 66 of 68 bins hit, 20 proofs passed, and 40 mutant rows with
-37 killed and 3 survivors that carry a reason. The commits after it change only README,
-doc/synthesis.rst and a layout setting of syn/config.mk, which CI does not run.
+Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known issues),
+with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC transmit path, the
+decision field copies that give dzh_risk its margin, the first timing of the whole large build and
+more layout blocks. It also mends the faults of design review rows 43 to 46 (Dezhou-T2T design
+review, Faults found after the release): a feed line record now keeps the verdict that comes with or
+just before its packet's first beat, an abortable order aborted for a pending verdict is sent again
+once its trigger is good, the RX clock crossings are timed, and an order start no longer waits
+behind earlier orders whose trigger verdict is open. The table above gives the figures of the
+release itself. The figures of the later work are under Measured results. The last clean-clone `bash
+.ci/run` with an empty HOME, on 138ed98 on all eight cores of an otherwise idle machine, passed in
+23.1 minutes: lint and elab of both builds, `make test` with 374 tests passed, none failed and 12
+known, 97.2 % of lines and 97.0 % of branches with 66 of 68 bins hit, 20 proofs passed, and 40
+mutant rows with 37 killed and 3 survivors that carry a reason. The commits after it change only
+README, which CI does not run.
 
 ## Documents
 
@@ -223,7 +222,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | All four feed ports at 25G line rate, +-100 ppm | 500 64-byte and 50 1,498-byte frames per port, none lost | `large25_line_rate_short`, `make test-long` |
 | Book, same-bank worst case at 25G | 200 frames, no stall, write buffer peak 2 | `book_same_bank` |
 | Planted test bugs | 40 rows, 37 killed, 1 shown equivalent, 2 waived | `make mutants` |
-| Code and cover point coverage over `make test` | 97.2 % of lines and 96.9 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
+| Code and cover point coverage over `make test` | 97.2 % of lines and 97.0 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 180 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 2,095,138 states, no error, 4 s and 12 s of search on eight threads (the order port model with the resend of an order aborted for a pending verdict) | `make model` |
 | Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |

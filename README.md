@@ -35,7 +35,7 @@ known issues with its figure and reason.
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design was first synthesized at once after the release (see Measured results) | `make synth-<unit>` |
-| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and fourteen blocks of the larger units meet it as blocks; the rest is a miss (see Layout of the large units) | `make pnr`, `make pnr-report` |
+| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and four blocks of the larger units meet it as blocks: the dzh_ord port block, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator; the rest is a miss (Layout of the large units under known issues gives the blocks that meet it on the current RTL) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known issues),
 with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC transmit path, the

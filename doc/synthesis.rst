@@ -1176,16 +1176,16 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 7,367
    * - dzh_ord, port block
      - ``u_ord_g_port_0_u_port``, large build
-     - 5,046
-     - 471.7
-     - 1.3
-     - 585.6
-     - 26.5
-     - 1,246.5
-     - 23.6
+     - 5,185
+     - 481.2
+     - 1.4
+     - 561.5
+     - 79.4
+     - 1,222.4
+     - 40.7
      - 0
-     - 166.3
-     - 10,382
+     - 47.6
+     - 9,048
    * - dzh_feed, walker block
      - ``g_venue_0_u_feed_u_walk``, large build
      - 17,763
@@ -1375,11 +1375,12 @@ by ``make pnr-report``:
   ``syn/synth.py --instance dzh_t2t_g_port_0_u_pcs_tx`` (1,721.9 ps before placement). Its worst
   setup path at both corners runs from the ``rst`` input to the ``tx.ready`` output.
 * dzh_ord port block: ``make pnr PNR_UNIT=u_ord_g_port_0_u_port NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`` (2,509 cells, 1,167.3 ps
-  before placement, on the RTL with the resend, which a feed port ties off), at the 0.8 %
-  utilisation of ``syn/config.mk``, with 2 threads beside a CI run. Its worst setup path runs from the
-  ``host_desc`` input to the ``alloc_seq`` output, and most of its run time is the detailed route
-  of a die sized for its 9,859 pins.
+  ``syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`` (2,504 cells, 1,147.8 ps
+  before placement, on the current RTL, whose resend and log hold a feed port ties off), at the
+  0.8 % utilisation of ``syn/config.mk``, with 4 threads beside a two-core CI run. Its worst setup
+  path runs from the ``host_desc`` input to the ``alloc_ipid`` output and its worst hold path from
+  ``host_desc`` to a flop. Global and detailed route of the die sized for its 9,859 pins took 21 of
+  its 47.6 minutes.
 * dzh_feed walker block: ``make pnr PNR_UNIT=g_venue_0_u_feed_u_walk NUM_CORES=4``, after
   ``syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`` (13,284 cells,
   441.4 ps before placement). After the clock tree, 922 endpoints missed hold by up to 211 ps, and
@@ -1534,8 +1535,9 @@ row says otherwise. Cells
 exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
 run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
 layout run times of dzh_ts and dzh_parse, and it does not account for macros.
-``u_host_u_slow_g_port_0_u_port``, ``g_venue_0_u_book_unit_u_lookup`` and
-``g_venue_0_u_feed_u_line_a`` were synthesized again before their layouts. The slow-path port
+``u_host_u_slow_g_port_0_u_port``, ``g_venue_0_u_book_unit_u_lookup``,
+``g_venue_0_u_feed_u_line_a`` and ``u_ord_g_port_0_u_port`` were synthesized again before their
+layouts. The slow-path port
 block has 2,428 cells more than before, on the RTL that holds slow-path frames for their settle
 event. The line buffer block had 14,695 cells more than before and 3,883 flops, on the RTL that keeps
 waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle). Its
@@ -1668,10 +1670,10 @@ row gives the current line RTL (Block layouts).
    * - dzh_ord
      - ``u_ord_g_port_0_u_port``
      - 4
-     - 2,472
+     - 2,504
      - 0
-     - 1,186.2
-     - 15
+     - 1,147.8
+     - 14
      - 15
    * - dzh_ord
      - ``u_ord_u_log``

@@ -236,7 +236,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
 | Layout of dzh_pcs_rx (22,327 cells) through route, on the RTL of release 1.0 with the crossings untimed | every net routed, no DRC violation, setup and hold slack 1,191.6 and 21.7 ps at WC, 2,213.8 and 29.6 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
 | Layout of dzh_pcs_tx (18,918 cells) through route | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
-| Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (5,046 cells), standing for the four feed ports of dzh_ord, on the RTL with the resend | every net routed, no DRC violation, setup and hold slack 585.6 and 26.5 ps at WC, 1,246.5 and 23.6 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
+| Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (5,185 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 561.5 and 79.4 ps at WC, 1,222.4 and 40.7 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
 | Layout of the dzh_host event queue block `u_host.u_evt` (20,719 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,456.4 and 36.6 ps at WC, 1,679.0 and 28.3 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
 | Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (35,508 cells after layout, 9,924 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 940.8 and 73.6 ps at WC, 1,797.9 and 34.0 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |

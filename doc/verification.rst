@@ -1216,7 +1216,7 @@ The coverage setup function of the top-level testbench has one line per coverage
 ``scripts/run_tests.py`` compiles any file whose setup function is longer than 2,000 lines at
 ``-O0``, as it does for the long testbench functions. A full ``make test`` without coverage was
 not run, so the cost of coverage over the whole suite is not known. The time of a full
-``make test`` with coverage is given in the README (CI time on two cores).
+``make test`` with coverage is given in the README (Measured results, CI on two cores).
 
 Results
 ~~~~~~~

@@ -45,12 +45,12 @@ review, Faults found after the release): a feed line record now keeps the verdic
 just before its packet's first beat, an abortable order aborted for a pending verdict is sent again
 once its trigger is good, the RX clock crossings are timed, and an order start no longer waits
 behind earlier orders whose trigger verdict is open. The table above gives the figures of the
-release itself. The figures of the later work are under Measured results. The last clean-clone `bash
-.ci/run` with an empty HOME, on 138ed98 on all eight cores of an otherwise idle machine, passed in
-23.1 minutes: lint and elab of both builds, `make test` with 374 tests passed, none failed and 12
-known, 97.2 % of lines and 97.0 % of branches with 66 of 68 bins hit, 20 proofs passed, and 40
-mutant rows with 37 killed and 3 survivors that carry a reason. The commits after it change only
-README, which CI does not run.
+release itself. The figures of the later work are under Measured results. The last clean-clone
+`taskset -c 0,1 bash .ci/run` with an empty HOME, on 46fe816 on two cores while block synthesis and
+a layout ran on the other six, passed in 74.0 minutes: lint and elab of both builds, `make test`
+with 374 tests passed, none failed and 12 known, 97.2 % of lines and 97.0 % of branches with 66 of
+68 bins hit, 20 proofs passed, and 40 mutant rows with 37 killed and 3 survivors that carry a
+reason. The commits after it change only README and the documents, which CI does not run.
 
 ## Documents
 
@@ -93,8 +93,8 @@ runs two proofs at a time unless JOBS is given, uses one job per core that the r
 simulations of `make test` share those jobs. Generated code that runs once is compiled at -O0, and
 the small generated files are compiled a dozen to a translation unit. The testbench C++ is compiled
 through ccache, with its cache in `build/ccache`, and each mutant starts from the testbench that
-`make test` built and recompiles only the files its changed line alters. The 60-minute aim on two
-cores is not met (see CI time on two cores under known issues).
+`make test` built and recompiles only the files its changed line alters. On two cores the whole
+run ends within the 100 minutes aimed at (see CI on two cores under Measured results).
 
 ## Features
 
@@ -225,6 +225,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Code and cover point coverage over `make test` | 97.2 % of lines and 97.0 % of branches of the RTL (target 90 %), 66 of 68 cover point bins hit, one known issue and REJ_NO_STATE excluded as unreachable | `make coverage` |
 | Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 180 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 2,095,138 states, no error, 4 s and 12 s of search on eight threads (the order port model with the resend of an order aborted for a pending verdict) | `make model` |
+| CI on two cores, clean clone of 46fe816, empty HOME | passed in 74.0 minutes (4,439 s) with the other six cores of the machine running block synthesis and a layout: lint and elab 161 s, `make test` with coverage 3,711 s (testbenches built after 1,466 s), coverage beside the proofs 115 s, mutants 450 s; aim 100 minutes | `taskset -c 0,1 bash .ci/run` |
 | Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |
 | Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,061.5 ps, dzh_parse to dzh_feed 1,094.9 ps, and dzh_risk through dzh_ord back to dzh_risk 1,585.1 ps | the same `make synth` run |
 | RX clock crossings of dzh_pcs_rx, large build, slow corner, before placement | worst slack 1,722.5 ps on the data paths from `rx_clk` to `core_clk` (limit one core period, 29 levels from the FIFO storage), 1,397.8 ps on the Gray pointer paths (limit half a period), pointer skew 16.8 ps; the unit at 55,811 cells and 1,323.5 ps | `make synth-pcs_rx` |
@@ -295,7 +296,6 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RS-FEC tests that fail | `fec_mode_change`, listed in `dv/lists/top_fec.known`: an abortable order whose trigger the model judges good does not leave whole when CTRL.FEC is set on a feed port in mid-frame, and the traffic does not settle. It has not been traced. With the model that holds the frames of FEC ports for their settle it ran past the 900 s limit of `make test`, so its cycle watchdog was lowered from 600,000 to 100,000 cycles, and it now ends by the watchdog before the order errors show, and still fails. `pcs_tx_fec_mode_change` now passes, since the TX mode changes only after the idle block behind the last frame is sent and both paths restart their scrambler at all ones. |
 | Errored blocks at an FEC relock | In `pcs_rx_fec_align_restart`, which clears and sets CTRL.FEC 24 times while the line keeps sending codewords, ERRORED_BLOCKS rose by 23, about one per relock, although the specification counts only invalid blocks received in lock. The test does not check that counter, and the cause has not been traced. |
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), those with a 25G FEC order port gave the figures in Measured results. The FEC feed runs and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. The FEC block of dzh_pcs_tx, `g_port[0].u_pcs_tx.g_fec.u_fec` (`syn/synth.py --block 'dzh_pcs_tx_fec$dzh_t2t.g_port[0].u_pcs_tx.g_fec.u_fec'`, 1,215.7 ps before placement), was taken into `make pnr PNR_UNIT=g_port_0_u_pcs_tx_g_fec_u_fec` on two cores and was still in detailed route after 90 minutes, so it has no layout figure yet. |
-| CI time on two cores | The aim is under 100 minutes. `taskset -c 0,1 bash .ci/run` on a clean clone of e5eeb96, the last commit before the cancel path, with the other six cores loaded, spent 123.3 minutes in `make test` alone and was stopped. The longest tests then moved to `make test-long`. A second run, `taskset -c 3,4 bash .ci/run` on a clean clone of d0dcdf3 with an empty HOME and the other six cores loaded by a layout and test runs, was still building the testbenches of `make test` with coverage after 62 minutes and was stopped there. The aim is therefore unmet and has no whole-run figure. |
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
 | Layout of the dzh_feed line buffer block on the current RTL | A miss after four layouts of `u_feed.u_line_a` with the verdict fix of design review row 43, so the layout figures of that block in Measured results are of the RTL before the fix. Three ran on the first RTL of the fix (33,949 cells, 642.8 ps before placement): one at 40 % utilisation stopped in detailed placement with nine upsized flops that found no legal site, and two at 35 % ended global route at -22.6 ps of setup slack at WC on the `payload` to `head.valid` path through hold buffers and were stopped in detailed route. The current RTL, which gives the head's count and end from the input byte count by small compares and applies the verdicts before the head select (33,162 cells, 788.7 ps before placement, `payload` to `head.valid` 914.8 ps against 681.0 ps), met setup and hold after global route at 35 % (0.01 ps of setup slack at WC after the repair, 0.42 ps of hold). Its detailed router left 13,471 violations after the first pass and was stopped by the kernel for lack of memory at 24.3 GB with two threads during the second pass, 65 minutes into detailed route. Best figure: 0.01 ps of setup slack at WC after global route, with detailed route unfinished. A run needs a machine with more than the 24 GB of this one (Synthesis and timing, Block layouts). |
 | RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |

@@ -1096,7 +1096,8 @@ Results
 
 The table gives the runs that finished. Cells are the standard cells after layout, including
 the buffers, clock tree and hold cells that the flow adds, and excluding fill and tap cells.
-Run time is the sum of the stage times on a shared machine with 4 threads (3 for dzh_parse).
+Run time is the sum of the stage times on a shared machine with 4 threads (3 for dzh_parse, and
+2 where the notes below say so).
 
 .. list-table:: Layout of the units, extracted parasitics
    :header-rows: 1
@@ -1128,16 +1129,16 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 3,741
    * - dzh_mac_rx
      - ``g_port_0_u_mac_rx``, large build
-     - 12,394
-     - 1,551.5
-     - 43.5
-     - 1,311.1
-     - 18.9
-     - 1,959.8
-     - 23.8
+     - 13,844
+     - 1,750.0
+     - 43.8
+     - 1,245.1
+     - 37.9
+     - 1,936.0
+     - 28.5
      - 0
-     - 65.8
-     - 4,376
+     - 28.1
+     - 4,671
    * - dzh_parse
      - ``g_port_0_u_parser``, large build
      - 30,850
@@ -1200,40 +1201,40 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 5,884
    * - dzh_host, event queue block
      - ``u_host_u_evt``, large build
-     - 20,719
-     - 2,901.6
-     - 44.5
-     - 1,456.4
-     - 36.6
-     - 1,679.0
-     - 28.3
+     - 20,699
+     - 2,872.6
+     - 44.9
+     - 1,485.4
+     - 48.0
+     - 1,692.6
+     - 29.4
      - 0
-     - 41.4
-     - 7,372
+     - 46.3
+     - 7,565
    * - dzh_trig, rule evaluator block
      - ``g_venue_0_u_trig_u_eval``, large build
-     - 35,508
-     - 4,377.6
-     - 50.4
-     - 940.8
-     - 73.6
-     - 1,797.9
-     - 34.0
+     - 36,660
+     - 4,566.6
+     - 50.8
+     - 763.3
+     - 73.5
+     - 1,816.4
+     - 26.2
      - 0
-     - 57.1
-     - 11,694
+     - 76.7
+     - 10,102
    * - dzh_ord, host TX injection block
      - ``u_ord_u_txi``, large build
-     - 10,223
-     - 1,365.4
+     - 10,686
+     - 1,431.3
      - 43.6
-     - 1,079.9
-     - 23.4
-     - 1,501.4
-     - 27.6
+     - 1,164.9
+     - 30.6
+     - 1,542.3
+     - 27.5
      - 0
-     - 27.3
-     - 4,029
+     - 18.9
+     - 3,835
    * - dzh_feed, event queue block
      - ``g_venue_0_u_feed_u_event_queue``, large build
      - 10,118
@@ -1248,40 +1249,40 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 4,230
    * - dzh_feed, intake block
      - ``g_venue_0_u_feed_u_intake``, large build
-     - 7,233
-     - 947.2
-     - 50.6
-     - 1,345.7
-     - 25.5
-     - 1,609.2
-     - 27.0
+     - 7,450
+     - 969.2
+     - 49.7
+     - 1,442.6
+     - 24.3
+     - 1,661.6
+     - 28.4
      - 0
-     - 43.4
-     - 3,465
+     - 13.6
+     - 2,642
    * - dzh_feed, arbiter block
      - ``g_venue_0_u_feed_u_arb``, large build
-     - 3,960
-     - 389.4
-     - 50.2
-     - 1,133.9
-     - 17.6
-     - 1,533.1
-     - 32.8
+     - 3,932
+     - 380.7
+     - 51.0
+     - 1,099.7
+     - 9.6
+     - 1,508.1
+     - 29.7
      - 0
-     - 19.1
-     - 2,570
+     - 7.6
+     - 3,522
    * - dzh_host, table engine block
      - ``u_host_u_tbl``, large build
-     - 8,101
-     - 869.1
-     - 17.4
-     - 1,181.5
-     - 17.2
-     - 1,543.6
-     - 26.8
+     - 8,924
+     - 931.2
+     - 18.5
+     - 1,186.5
+     - 15.2
+     - 1,558.6
+     - 24.8
      - 0
-     - 70.0
-     - 5,226
+     - 32.4
+     - 4,596
    * - dzh_host, TX injection block
      - ``u_host_u_txi``, large build
      - 961
@@ -1296,16 +1297,16 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 1,622
    * - dzh_host, AXI4-Lite block
      - ``u_host_u_axil``, large build
-     - 921
-     - 118.4
-     - 59.6
-     - 1,631.3
-     - 12.0
-     - 1,758.9
-     - 34.5
+     - 920
+     - 118.6
+     - 59.9
+     - 1,615.0
+     - 9.2
+     - 1,755.3
+     - 33.2
      - 0
-     - 3.8
-     - 1,499
+     - 2.8
+     - 1,220
    * - dzh_host, order log block
      - ``u_host_u_log``, large build
      - 4,137
@@ -1360,8 +1361,11 @@ by ``make pnr-report``:
 
 * dzh_ts: ``make pnr PNR_UNIT=u_ts_unit``. Its final report was run again with
   ``PNR_TARGET=do-6_report`` to write ``6_dzh_final.rpt``, and the run time includes that step.
-* dzh_mac_rx: ``make pnr PNR_UNIT=g_port_0_u_mac_rx NUM_CORES=2``, after ``make synth-mac_rx``.
-  Its worst setup and hold paths start at ``line.beat`` inputs.
+* dzh_mac_rx: ``make pnr PNR_UNIT=g_port_0_u_mac_rx NUM_CORES=2``, after
+  ``syn/synth.py --instance dzh_t2t_g_port_0_u_mac_rx`` (11,815 cells, 1,579.6 ps before
+  placement), on the current RTL, with 2 threads beside other layouts. After the clock tree, 328
+  endpoints missed hold, and the repair placed 1,003 hold buffers. Its worst setup and hold paths
+  start at ``line.beat`` inputs.
 * dzh_parse: ``make pnr PNR_UNIT=g_port_0_u_parser NUM_CORES=3``, after ``make synth-parse``
   (777.3 ps before placement). Its 5,873 interface pins did not fit the die edge at two-track
   spacing, so ``syn/config.mk`` places pins one track apart, which the dzh_ts and dzh_mac_rx runs
@@ -1388,33 +1392,44 @@ by ``make pnr-report``:
   allows (see Layout). Its worst setup path at the slow corner runs from the ``entry`` input to
   the ``malformed_event`` output, which crosses the block without a flop and so spends both port
   delays.
-* dzh_host event queue block: ``make pnr PNR_UNIT=u_host_u_evt NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`` (18,002 cells, 2,071.8 ps before
-  placement). After the clock tree, 358 endpoints missed hold, and the repair
-  placed 3,237 hold buffers. Its worst setup path at both corners runs from the ``rst`` input to
-  the ``m_axis_tvalid`` output.
-* dzh_trig rule evaluator block: ``make pnr PNR_UNIT=g_venue_0_u_trig_u_eval NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`` (24,570 cells,
-  1,127.1 ps before placement). After the clock tree, 815 endpoints missed hold, and the repair
-  placed 9,924 hold buffers, which make up most of the 35,508 cells after layout.
-* dzh_ord host TX injection block: ``make pnr PNR_UNIT=u_ord_u_txi NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`` (9,243 cells, 1,265.1 ps before
-  placement). After
-  the clock tree, 216 endpoints missed hold, and the repair placed 680 hold buffers.
-* dzh_feed event queue, intake and arbiter blocks: ``make pnr PNR_UNIT=<block> NUM_CORES=4``,
-  one after another, after ``syn/synth.py --block`` with
-  ``'dzh_feed_event_queue$dzh_t2t.g_venue[0].u_feed.u_event_queue'`` (8,861 cells, 1,335.7 ps
-  before placement), ``'dzh_feed_intake$dzh_t2t.g_venue[0].u_feed.u_intake'`` (4,894 cells,
-  1,548.9 ps) and ``'dzh_feed_arb$dzh_t2t.g_venue[0].u_feed.u_arb'`` (2,934 cells, 1,261.6 ps), on
-  the RTL of release 1.0, which the work since has not changed in dzh_feed.
-* dzh_host table engine block: ``make pnr PNR_UNIT=u_host_u_tbl NUM_CORES=4``, after
-  ``syn/synth.py --block 'dzh_host_tbl$dzh_t2t.u_host.u_tbl'`` (4,605 cells, 1,451.8 ps before
-  placement), at the 12 % utilisation of ``syn/config.mk``, on the RTL of release 1.0. Most of its
-  run time is the detailed route of a die sized for its 3,978 pins.
-* dzh_host TX injection and AXI4-Lite blocks: ``make pnr PNR_UNIT=u_host_u_txi NUM_CORES=4`` and
-  ``make pnr PNR_UNIT=u_host_u_axil NUM_CORES=4``, after ``syn/synth.py --block`` with
-  ``'dzh_host_txi$dzh_t2t.u_host.u_txi'`` (682 cells, 2,215.0 ps before placement) and
-  ``'dzh_host_axil$dzh_t2t.u_host.u_axil'`` (441 cells, 2,293.8 ps), on the RTL of release 1.0.
+* dzh_host event queue block: ``make pnr PNR_UNIT=u_host_u_evt NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`` (17,807 cells, 2,074.1 ps before
+  placement), on the current RTL, with 2 threads beside other layouts. After the clock tree, 347
+  endpoints missed hold, and the repair placed 3,338 hold buffers. Its worst setup path at both
+  corners runs from the ``rst`` input to the ``m_axis_tvalid`` output.
+* dzh_trig rule evaluator block: ``make pnr PNR_UNIT=g_venue_0_u_trig_u_eval NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`` (24,833 cells,
+  1,195.0 ps before placement), on the current RTL, with 2 threads beside other layouts. After the
+  clock tree, 815 endpoints missed hold, and the repair placed 10,536 hold buffers, 29 % of the
+  36,660 cells after layout.
+* dzh_ord host TX injection block: ``make pnr PNR_UNIT=u_ord_u_txi NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`` (9,703 cells, 1,253.9 ps before
+  placement), on the current RTL, with 2 threads beside other layouts. After the clock tree, 218
+  endpoints missed hold, and the repair placed 698 hold buffers.
+* dzh_feed event queue block: ``make pnr PNR_UNIT=g_venue_0_u_feed_u_event_queue NUM_CORES=4``,
+  after ``syn/synth.py --block 'dzh_feed_event_queue$dzh_t2t.g_venue[0].u_feed.u_event_queue'``
+  (8,861 cells, 1,335.7 ps before placement), on the RTL of release 1.0, which synthesizes to the
+  same netlist as the current RTL (see Layouts and the current RTL).
+* dzh_feed intake and arbiter blocks: ``make pnr PNR_UNIT=<block> NUM_CORES=2``, side by side
+  with 2 threads each beside other layouts, after ``syn/synth.py --block`` with
+  ``'dzh_feed_intake$dzh_t2t.g_venue[0].u_feed.u_intake'`` (5,301 cells, 1,439.5 ps before
+  placement) and ``'dzh_feed_arb$dzh_t2t.g_venue[0].u_feed.u_arb'`` (2,867 cells, 1,170.1 ps), on
+  the current RTL. After the clock tree, 1,004 endpoints of the intake missed hold and the repair
+  placed 1,374 hold buffers. The arbiter had no hold violation.
+* dzh_host table engine block: ``make pnr PNR_UNIT=u_host_u_tbl NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_host_tbl$dzh_t2t.u_host.u_tbl'`` (4,692 cells, 1,443.4 ps before
+  placement), at the 12 % utilisation of ``syn/config.mk``, on the current RTL, with 2 threads
+  beside other layouts. After the clock tree, 196 endpoints missed hold, and the repair placed 791
+  hold buffers.
+* dzh_host TX injection block: ``make pnr PNR_UNIT=u_host_u_txi NUM_CORES=4``, after
+  ``syn/synth.py --block 'dzh_host_txi$dzh_t2t.u_host.u_txi'`` (682 cells, 2,215.0 ps before
+  placement), on the RTL of release 1.0, which synthesizes to the same netlist as the current RTL
+  (see Layouts and the current RTL).
+* dzh_host AXI4-Lite block: ``make pnr PNR_UNIT=u_host_u_axil NUM_CORES=2``, after
+  ``syn/synth.py --block 'dzh_host_axil$dzh_t2t.u_host.u_axil'`` (439 cells, 2,288.7 ps before
+  placement), on the current RTL, with 2 threads beside other layouts. After the clock tree, 98
+  endpoints missed hold, and the repair placed 222 hold buffers. Its worst paths start at the
+  ``rst`` input.
 * dzh_host order log block: ``make pnr PNR_UNIT=u_host_u_log NUM_CORES=2``, after
   ``syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`` (3,531 cells, 2,072.8 ps before
   placement). Its one ``fakeram7_64x256`` buffer macro was placed by the flow's macro placer on
@@ -1489,6 +1504,142 @@ The worst setup path of dzh_ts starts at its ``rst`` input, which the layout buf
 flop of the unit. Its worst hold paths start at ``csr.req`` inputs with the 50 ps minimum input
 delay.
 
+Layouts and the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A layout signs off the netlist it was given. Each unit and block whose layout met sign-off was
+synthesized twice with the current ``syn/synth.py``: from the ``rtl`` tree of the commit before
+the one that recorded its layout, and from the current RTL. The first netlist has the cell count
+given with each layout where one was given, except the dzh_ord port block (2,511 cells against
+the 2,509 given). The two netlists were compared as text. Where they differ, every block and
+dzh_mac_rx was laid out again on the current RTL with ``make pnr NUM_CORES=2`` (``NUM_CORES=4``
+for the dzh_ord port block), up to five runs at a time on the eight cores of the machine, beside a
+two-core CI run for part of the time, and Results gives the new layouts that met sign-off (the
+walker's is described under Block layouts). dzh_parse, whose last layout took 200 minutes, and
+dzh_pcs_tx, which has 39,531 cells with its RS-FEC transmit path, were not laid out again. The
+large build's dzh_pcs_rx was laid out on the RTL of release 1.0 and was not compared, because its
+RS-FEC receive path alone tells the two apart, and the dzh_feed line buffer block is described
+under Block layouts. Cells are before placement and exclude the fakeram macros.
+
+.. list-table:: Layouts and the current RTL
+   :header-rows: 1
+   :widths: 12 40 12 12 10 14
+
+   * - Unit
+     - Instance or block
+     - Cells laid out first
+     - Cells, current RTL
+     - Netlist
+     - Current RTL meets sign-off
+   * - dzh_ts
+     - ``u_ts_unit``
+     - 7,459
+     - 7,459
+     - same
+     - yes
+   * - dzh_mac_rx
+     - ``g_port_0_u_mac_rx``
+     - 10,693
+     - 11,815
+     - differs
+     - yes
+   * - dzh_parse
+     - ``g_port_0_u_parser``
+     - 24,739
+     - 24,690
+     - differs
+     - not laid out
+   * - dzh_pcs_rx
+     - ``g_port_0_u_pcs_rx``, small build
+     - 9,224
+     - 9,224
+     - same
+     - yes
+   * - dzh_pcs_tx
+     - ``g_port_0_u_pcs_tx``
+     - 17,042
+     - 39,531
+     - differs
+     - not laid out
+   * - dzh_ord
+     - ``u_ord_g_port_0_u_port``
+     - 2,511
+     - 2,504
+     - differs
+     - yes
+   * - dzh_ord
+     - ``u_ord_u_txi``
+     - 9,243
+     - 9,703
+     - differs
+     - yes
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_walk``
+     - 13,284
+     - 34,272
+     - differs
+     - no, stopped in global route
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_event_queue``
+     - 8,861
+     - 8,861
+     - same
+     - yes
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_intake``
+     - 4,894
+     - 5,301
+     - differs
+     - yes
+   * - dzh_feed
+     - ``g_venue_0_u_feed_u_arb``
+     - 2,934
+     - 2,867
+     - differs
+     - yes
+   * - dzh_trig
+     - ``g_venue_0_u_trig_u_eval``
+     - 24,570
+     - 24,833
+     - differs
+     - yes
+   * - dzh_host
+     - ``u_host_u_evt``
+     - 18,002
+     - 17,807
+     - differs
+     - yes
+   * - dzh_host
+     - ``u_host_u_tbl``
+     - 4,605
+     - 4,692
+     - differs
+     - yes
+   * - dzh_host
+     - ``u_host_u_txi``
+     - 682
+     - 682
+     - same
+     - yes
+   * - dzh_host
+     - ``u_host_u_axil``
+     - 441
+     - 439
+     - differs
+     - yes
+   * - dzh_host
+     - ``u_host_u_log``
+     - 3,530
+     - 3,530
+     - same
+     - yes
+   * - dzh_host
+     - ``u_host_u_slow_g_port_0_u_port``
+     - 14,003
+     - 14,003
+     - same
+     - yes
+
 Units laid out as blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1530,18 +1681,17 @@ gave the 3,393.9 um\ :sup:`2` of the block with the buffers in flops.
 Blocks
 ^^^^^^
 
-Every block below was synthesized once by ``syn/synth.py --block``, on the large build unless the
-row says otherwise. Cells
-exclude the fakeram macros, and slack is the worst slack at the slow corner before placement. The
-run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to the synthesis cells and
-layout run times of dzh_ts and dzh_parse, and it does not account for macros.
-``u_host_u_slow_g_port_0_u_port``, ``g_venue_0_u_book_unit_u_lookup``,
-``g_venue_0_u_feed_u_line_a`` and ``u_ord_g_port_0_u_port`` were synthesized again before their
-layouts. The slow-path port
-block has 2,428 cells more than before, on the RTL that holds slow-path frames for their settle
-event. The line buffer block had 14,695 cells more than before and 3,883 flops, on the RTL that keeps
-waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle). Its
-row gives the current line RTL (Block layouts).
+Each block below was synthesized by ``syn/synth.py --block``, on the large build unless the row
+says otherwise. Cells exclude the fakeram macros, and slack is the worst slack at the slow corner
+before placement. The run time is an estimate, ``47.9 min * (cells / 7,320) ** 1.15``, fitted to
+the synthesis cells and layout run times of dzh_ts and dzh_parse, and it does not account for
+macros. The rows of the fourteen blocks that have a layout that met sign-off, on the current or
+on an earlier RTL, give the current RTL: those blocks were synthesized again on it to compare
+their netlists with the ones laid out (Layouts and the current RTL, and Block layouts for the
+line buffer block). The other rows are of one run each on earlier RTL. The
+line buffer block had 14,695 cells more than its first run and 3,883 flops, on the RTL that keeps
+waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle), and the
+walker grew from 13,284 to 34,272 cells and from 1,740 to 4,714 flops with the same change.
 
 .. list-table:: Layout blocks
    :header-rows: 1
@@ -1582,11 +1732,11 @@ row gives the current line RTL (Block layouts).
    * - dzh_feed
      - ``g_venue_0_u_feed_u_walk``
      - 1
-     - 13,284
+     - 34,272
      - 0
-     - 441.4
+     - 408.4
      - 28
-     - 95
+     - 285
    * - dzh_feed
      - ``g_venue_0_u_feed_u_event_queue``
      - 1
@@ -1598,18 +1748,18 @@ row gives the current line RTL (Block layouts).
    * - dzh_feed
      - ``g_venue_0_u_feed_u_intake``
      - 1
-     - 4,894
+     - 5,301
      - 0
-     - 1,548.9
-     - 7
-     - 30
+     - 1,439.5
+     - 9
+     - 35
    * - dzh_feed
      - ``g_venue_0_u_feed_u_arb``
      - 1
-     - 2,934
+     - 2,867
      - 0
-     - 1,261.6
-     - 12
+     - 1,170.1
+     - 14
      - 15
    * - dzh_book
      - ``g_venue_0_u_book_unit_g_bank_0_u_bank``
@@ -1630,10 +1780,10 @@ row gives the current line RTL (Block layouts).
    * - dzh_trig
      - ``g_venue_0_u_trig_u_eval``
      - 1
-     - 24,570
+     - 24,833
      - 0
-     - 1,127.1
-     - 28
+     - 1,195.0
+     - 26
      - 195
    * - dzh_risk
      - ``u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank``
@@ -1686,10 +1836,10 @@ row gives the current line RTL (Block layouts).
    * - dzh_ord
      - ``u_ord_u_txi``
      - 1
-     - 9,336
+     - 9,703
      - 0
-     - 1,254.1
-     - 14
+     - 1,253.9
+     - 15
      - 65
    * - dzh_ord
      - ``u_ord_g_session_0_u_queue``
@@ -1710,9 +1860,9 @@ row gives the current line RTL (Block layouts).
    * - dzh_host
      - ``u_host_u_evt``
      - 1
-     - 18,002
+     - 17,807
      - 0
-     - 2,071.8
+     - 2,074.1
      - 10
      - 135
    * - dzh_host
@@ -1726,9 +1876,9 @@ row gives the current line RTL (Block layouts).
    * - dzh_host
      - ``u_host_u_tbl``
      - 1
-     - 4,605
+     - 4,692
      - 0
-     - 1,451.8
+     - 1,443.4
      - 9
      - 30
    * - dzh_host
@@ -1750,9 +1900,9 @@ row gives the current line RTL (Block layouts).
    * - dzh_host
      - ``u_host_u_axil``
      - 1
-     - 441
+     - 439
      - 0
-     - 2,293.8
+     - 2,288.7
      - 2
      - 5
    * - dzh_risk
@@ -1764,13 +1914,14 @@ row gives the current line RTL (Block layouts).
      - 18
      - 75
 
-Six blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
+Seven blocks are over 30,000 cells. ``u_feed.u_tbl`` (66,084 cells) is more than twice the size
 and would need about 18 GB, so it cannot be laid out on this machine at full size. Its 13,074
 flops hold the shadow and active copies of the 32 message types and their eight field
 descriptors. ``u_ord.u_verdict`` (39,196), ``u_feed.u_extract`` (37,449), ``u_ord.u_tmpl``
 (35,037) and ``u_host.u_rej`` (31,602) are over the size by 5 to 31 %, and each run is estimated
-to take longer than that of dzh_parse. ``u_feed.u_line_a`` (33,162) grew over the size with the
-settle path and was taken into layout all the same (see Block layouts). ``u_ord.u_log`` went from
+to take longer than that of dzh_parse. ``u_feed.u_line_a`` (33,162) and ``u_feed.u_walk``
+(34,272) grew over the size with the settle path and were taken into layout all the same (see
+Block layouts). ``u_ord.u_log`` went from
 30,708 to 8,188 cells when its queue per order port went from eight orders to two, and it has
 not been laid out.
 
@@ -1783,20 +1934,33 @@ Block layouts
 ^^^^^^^^^^^^^
 
 Each block below was laid out after its ``syn/synth.py --block`` run with ``make pnr`` on 2 to
-4 threads. Thirteen blocks meet every sign-off criterion on the current RTL, and their figures are
-in Results: ``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``g_venue_0_u_feed_u_walk``,
-``u_host_u_evt``, ``g_venue_0_u_trig_u_eval``, ``g_venue_0_u_feed_u_event_queue``,
-``g_venue_0_u_feed_u_intake``, ``g_venue_0_u_feed_u_arb``, ``u_host_u_tbl``, ``u_host_u_txi``,
-``u_host_u_axil``, ``u_host_u_log`` and ``u_host_u_slow_g_port_0_u_port``. The line buffer block
-``g_venue_0_u_feed_u_line_a`` met it on an earlier line RTL, and no layout of the current one has
-met it (see below). Six of the blocks were laid out one after another on a loaded machine, and the
-last three with 2 threads beside other work. The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
+4 threads. Twelve blocks meet every sign-off criterion on the current RTL, on the netlist that it
+synthesizes to (Layouts and the current RTL), and their figures are in Results:
+``u_ord_g_port_0_u_port``, ``u_ord_u_txi``, ``u_host_u_evt``, ``g_venue_0_u_trig_u_eval``,
+``g_venue_0_u_feed_u_event_queue``, ``g_venue_0_u_feed_u_intake``, ``g_venue_0_u_feed_u_arb``,
+``u_host_u_tbl``, ``u_host_u_txi``, ``u_host_u_axil``, ``u_host_u_log`` and
+``u_host_u_slow_g_port_0_u_port``. The walker block ``g_venue_0_u_feed_u_walk`` met it on the
+RTL before the settle path, and the line buffer block ``g_venue_0_u_feed_u_line_a`` on the line
+RTL before the verdict fix of design review row 43. No layout of the current RTL of either has met
+it (see below). The first layout of ``u_ord_g_session_0_u_queue`` (7,097 cells)
 stopped in clock tree synthesis: 1,133 endpoints missed hold by up to 110.8 ps, nearly all of them
 flops written straight from the block's inputs, and the repair reached the 40 % budget with 3,457
 hold buffers placed. The first layout of
 ``g_venue_0_u_feed_u_walk`` stopped in clock tree synthesis: 922 endpoints missed hold by up to
 211 ps, and the repair stopped at the flow's limit of 20 % buffers with 3,058 hold buffers placed
 and 45.0 ps of hold still missing. With the budget of 40 % it placed 3,220 hold buffers.
+
+The current walker RTL keeps waiting verdicts pending and applies settle events to them, and the
+block grew from 13,284 to 34,272 cells and from 1,740 to 4,714 flops. It was laid out once, by
+``make pnr PNR_UNIT=g_venue_0_u_feed_u_walk NUM_CORES=2`` at 40 % utilisation with 2 threads
+beside other layouts. After the clock tree, 3,529 endpoints missed hold by up to 327.6 ps, and the
+repair left 253.2 ps missing after placing 7 buffers. After the first global route, which had no
+overflow (18.3 % of the routing resources used), the repair met hold with 37 more buffers and
+brought the worst setup slack at WC from -126.6 to -7.4 ps, on the path from the ``entry`` input
+to the ``malformed_event`` output, which crosses the block without a flop. The incremental global
+route after that repair stopped with ``GRT-0232``, routing congestion too high, 50 minutes into
+the global route stage, with 41,908 cells placed. The run has no sign-off figures. A second run
+at a lower utilisation was not made.
 
 The dzh_feed line buffer block ``g_venue_0_u_feed_u_line_a`` holds seven macros: the four line
 banks (``fakeram7_256x256``) and the three 39-bit columns of the packet record RAM

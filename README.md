@@ -233,21 +233,21 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
 | Gate-level small build, the same netlist in Verilator with the same cell functions and the flops as registers | `top_main_path` passes (`gate_main_path`), Verilation peak 8.21 GB | the same command |
 | Layout of dzh_ts (9,283 cells) through route | every net routed, no DRC violation, setup and hold slack 1,586.9 and 20.3 ps at WC, 2,073.8 and 27.1 ps at BC | `make pnr PNR_UNIT=u_ts_unit`, `make pnr-report` |
-| Layout of dzh_mac_rx (12,394 cells) through route | every net routed, no DRC violation, setup and hold slack 1,311.1 and 18.9 ps at WC, 1,959.8 and 23.8 ps at BC | `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
-| Layout of dzh_parse (30,850 cells) through route | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
+| Layout of dzh_mac_rx (13,844 cells) through route | every net routed, no DRC violation, setup and hold slack 1,245.1 and 37.9 ps at WC, 1,936.0 and 28.5 ps at BC | `syn/synth.py --instance dzh_t2t_g_port_0_u_mac_rx`, `make pnr PNR_UNIT=g_port_0_u_mac_rx`, `make pnr-report` |
+| Layout of dzh_parse (30,850 cells) through route, on the RTL of release 1.0, which synthesizes to another netlist than the current RTL | every net routed, no DRC violation, setup and hold slack 345.5 and 33.9 ps at WC, 1,510.6 and 27.2 ps at BC | `make pnr PNR_UNIT=g_port_0_u_parser`, `make pnr-report` |
 | Layout of dzh_pcs_rx (22,327 cells) through route, on the RTL of release 1.0 with the crossings untimed | every net routed, no DRC violation, setup and hold slack 1,191.6 and 21.7 ps at WC, 2,213.8 and 29.6 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
-| Layout of dzh_pcs_tx (18,918 cells) through route | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
+| Layout of dzh_pcs_tx (18,918 cells) through route, on the RTL of release 1.0, before RS-FEC | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (5,185 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 561.5 and 79.4 ps at WC, 1,222.4 and 40.7 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
-| Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
-| Layout of the dzh_host event queue block `u_host.u_evt` (20,719 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,456.4 and 36.6 ps at WC, 1,679.0 and 28.3 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
-| Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (35,508 cells after layout, 9,924 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 940.8 and 73.6 ps at WC, 1,797.9 and 34.0 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |
-| Layout of the dzh_ord host TX injection block `u_ord.u_txi` (10,223 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,079.9 and 23.4 ps at WC, 1,501.4 and 27.6 ps at BC | `syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`, `make pnr PNR_UNIT=u_ord_u_txi`, `make pnr-report` |
+| Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout), on the RTL before the settle path (the current walker has 34,272 cells before placement and no layout that meets sign-off) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
+| Layout of the dzh_host event queue block `u_host.u_evt` (20,699 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,485.4 and 48.0 ps at WC, 1,692.6 and 29.4 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
+| Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (36,660 cells after layout, 10,536 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 763.3 and 73.5 ps at WC, 1,816.4 and 26.2 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |
+| Layout of the dzh_ord host TX injection block `u_ord.u_txi` (10,686 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,164.9 and 30.6 ps at WC, 1,542.3 and 27.5 ps at BC | `syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`, `make pnr PNR_UNIT=u_ord_u_txi`, `make pnr-report` |
 | Layout of the dzh_feed event queue block `u_feed.u_event_queue` (10,118 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,186.3 and 24.2 ps at WC, 1,555.7 and 28.3 ps at BC | `syn/synth.py --block 'dzh_feed_event_queue$dzh_t2t.g_venue[0].u_feed.u_event_queue'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_event_queue`, `make pnr-report` |
-| Layout of the dzh_feed intake block `u_feed.u_intake` (7,233 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,345.7 and 25.5 ps at WC, 1,609.2 and 27.0 ps at BC | `syn/synth.py --block 'dzh_feed_intake$dzh_t2t.g_venue[0].u_feed.u_intake'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_intake`, `make pnr-report` |
-| Layout of the dzh_feed arbiter block `u_feed.u_arb` (3,960 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,133.9 and 17.6 ps at WC, 1,533.1 and 32.8 ps at BC | `syn/synth.py --block 'dzh_feed_arb$dzh_t2t.g_venue[0].u_feed.u_arb'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_arb`, `make pnr-report` |
-| Layout of the dzh_host table engine block `u_host.u_tbl` (8,101 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,181.5 and 17.2 ps at WC, 1,543.6 and 26.8 ps at BC | `syn/synth.py --block 'dzh_host_tbl$dzh_t2t.u_host.u_tbl'`, `make pnr PNR_UNIT=u_host_u_tbl`, `make pnr-report` |
+| Layout of the dzh_feed intake block `u_feed.u_intake` (7,450 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,442.6 and 24.3 ps at WC, 1,661.6 and 28.4 ps at BC | `syn/synth.py --block 'dzh_feed_intake$dzh_t2t.g_venue[0].u_feed.u_intake'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_intake`, `make pnr-report` |
+| Layout of the dzh_feed arbiter block `u_feed.u_arb` (3,932 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,099.7 and 9.6 ps at WC, 1,508.1 and 29.7 ps at BC | `syn/synth.py --block 'dzh_feed_arb$dzh_t2t.g_venue[0].u_feed.u_arb'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_arb`, `make pnr-report` |
+| Layout of the dzh_host table engine block `u_host.u_tbl` (8,924 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,186.5 and 15.2 ps at WC, 1,558.6 and 24.8 ps at BC | `syn/synth.py --block 'dzh_host_tbl$dzh_t2t.u_host.u_tbl'`, `make pnr PNR_UNIT=u_host_u_tbl`, `make pnr-report` |
 | Layout of the dzh_host TX injection block `u_host.u_txi` (961 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,649.6 and 16.5 ps at WC, 1,763.9 and 36.1 ps at BC | `syn/synth.py --block 'dzh_host_txi$dzh_t2t.u_host.u_txi'`, `make pnr PNR_UNIT=u_host_u_txi`, `make pnr-report` |
-| Layout of the dzh_host AXI4-Lite block `u_host.u_axil` (921 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,631.3 and 12.0 ps at WC, 1,758.9 and 34.5 ps at BC | `syn/synth.py --block 'dzh_host_axil$dzh_t2t.u_host.u_axil'`, `make pnr PNR_UNIT=u_host_u_axil`, `make pnr-report` |
+| Layout of the dzh_host AXI4-Lite block `u_host.u_axil` (920 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,615.0 and 9.2 ps at WC, 1,755.3 and 33.2 ps at BC | `syn/synth.py --block 'dzh_host_axil$dzh_t2t.u_host.u_axil'`, `make pnr PNR_UNIT=u_host_u_axil`, `make pnr-report` |
 | Layout of the dzh_host order log block `u_host.u_log` with its buffer macro (4,137 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,422.4 and 21.3 ps at WC, 1,711.9 and 9.1 ps at BC | `syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`, `make pnr PNR_UNIT=u_host_u_log`, `make pnr-report` |
 | Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout), standing for the six slow-path ports | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
 | Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: stops in clock tree synthesis, where hold is missed by up to 752.6 ps on 1,294 endpoints and the repair stops at the 40 % budget with 8,441 hold buffers placed and 534.9 ps still missing (see Layout of the large units) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
@@ -288,7 +288,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Thirteen blocks meet sign-off on the current RTL: the dzh_ord port block and host TX injection, the dzh_feed walker, event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block met it on the line RTL before the verdict fix of design review row 43, at 33,580 cells, with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. No layout of its current RTL meets sign-off (see Layout of the dzh_feed line buffer block on the current RTL). The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, five are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Twelve blocks meet sign-off on the current RTL: the dzh_ord port block and host TX injection, the dzh_feed event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. Each of their layouts was made on the netlist that the current RTL synthesizes to (Synthesis and timing, Layouts and the current RTL). The dzh_feed walker block met it on the RTL before the settle path, at 13,284 cells before placement. Its current RTL, with the waiting verdicts and settle events (34,272 cells, 4,714 flops), was laid out once, at 40 % utilisation with 2 threads: the first global route had no overflow and the timing repair after it met hold and left -7.4 ps of setup slack at WC on the `entry` to `malformed_event` path, which crosses the block without a flop; the global route after the repair then stopped with routing congestion too high (GRT-0232), so that layout has no sign-off figures (Synthesis and timing, Block layouts). The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block met it on the line RTL before the verdict fix of design review row 43, at 33,580 cells, with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. No layout of its current RTL meets sign-off (see Layout of the dzh_feed line buffer block on the current RTL). The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, five are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the reader's rewind and corrected replay are not in the RTL, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The interface specification (RS-FEC links, Codeword buffer and replay) gives the design. Of its registers only CORRECT.BYPASS is in the RTL, where it is held and read back but has no effect because there is no rewind, and REWINDS, BEHIND and OVERRUNS read as zero. The FIFO entries are not yet 16 bytes. Of it only the codeword buffer, `dzh_fec_buf` (1,024 words in rows of four in `dzh_ram_sp`), is written, with its bound checker and the proof `fec_buf_prove` of its read point and data in `make formal`. Nothing instantiates it yet, so it is in neither build's file list. A reader was written and integrated, but it lost four blocks after the start of some frames behind a corrected codeword, left bytes outside a frame after an uncorrectable codeword and returned to the fast path 7,713 and 9,688 cycles after one rewind among 64-byte and 1,500-byte frames, against the target of 2,000, so it was not merged. The replay tests of the top level (`fec_replay_*`, 11 tests) and the model that predicts the rewind and replay are in `make test`, and ten of them fail and are listed in `dv/lists/top_fec.known`. `fec_replay_resets` passes only because nothing replays. The cancel tests and `fec_symbol_errors` set CORRECT.BYPASS, so they keep checking the cancel without a replay once it is built. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |

@@ -300,4 +300,4 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Layout of the dzh_feed line buffer block on the current RTL | A miss after four layouts of `u_feed.u_line_a` with the verdict fix of design review row 43, so the layout figures of that block in Measured results are of the RTL before the fix. Three ran on the first RTL of the fix (33,949 cells, 642.8 ps before placement): one at 40 % utilisation stopped in detailed placement with nine upsized flops that found no legal site, and two at 35 % ended global route at -22.6 ps of setup slack at WC on the `payload` to `head.valid` path through hold buffers and were stopped in detailed route. The current RTL, which gives the head's count and end from the input byte count by small compares and applies the verdicts before the head select (33,162 cells, 788.7 ps before placement, `payload` to `head.valid` 914.8 ps against 681.0 ps), met setup and hold after global route at 35 % (0.01 ps of setup slack at WC after the repair, 0.42 ps of hold). Its detailed router left 13,471 violations after the first pass and was stopped by the kernel for lack of memory at 24.3 GB with two threads during the second pass, 65 minutes into detailed route. Best figure: 0.01 ps of setup slack at WC after global route, with detailed route unfinished. A run needs a machine with more than the 24 GB of this one (Synthesis and timing, Block layouts). |
 | RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
-| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units. |
+| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units, and of dzh_parse on the current RTL, which synthesizes to another netlist than the RTL of its layout (Synthesis and timing, Layouts and the current RTL). |

@@ -1688,10 +1688,10 @@ the synthesis cells and layout run times of dzh_ts and dzh_parse, and it does no
 macros. The rows of the fourteen blocks that have a layout that met sign-off, on the current or
 on an earlier RTL, give the current RTL: those blocks were synthesized again on it to compare
 their netlists with the ones laid out (Layouts and the current RTL, and Block layouts for the
-line buffer block). The other rows are of one run each on earlier RTL. The
-line buffer block had 14,695 cells more than its first run and 3,883 flops, on the RTL that keeps
-waiting verdicts in the packet records and applies settle events to them (dzh_feed_settle), and the
-walker grew from 13,284 to 34,272 cells and from 1,740 to 4,714 flops with the same change.
+line buffer block). The other rows are of one run each on earlier RTL. The line buffer block had
+14,695 cells more than its first run and 3,883 flops, on the RTL that keeps waiting verdicts in
+the packet records and applies settle events to them (dzh_feed_settle), and the walker grew with
+the same change (Block layouts).
 
 .. list-table:: Layout blocks
    :header-rows: 1

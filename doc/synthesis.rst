@@ -1094,7 +1094,8 @@ Units over about 30,000 cells are laid out as blocks, as described under Layout 
 Results
 ~~~~~~~
 
-The table gives the runs that finished. Cells are the standard cells after layout, including
+The table gives the runs that finished. A row names its RTL where that is not the current RTL
+(Layouts and the current RTL). Cells are the standard cells after layout, including
 the buffers, clock tree and hold cells that the flow adds, and excluding fill and tap cells.
 Run time is the sum of the stage times on a shared machine with 4 threads (3 for dzh_parse, and
 2 where the notes below say so).
@@ -1140,7 +1141,7 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 28.1
      - 4,671
    * - dzh_parse
-     - ``g_port_0_u_parser``, large build
+     - ``g_port_0_u_parser``, large build, RTL of release 1.0
      - 30,850
      - 3,529.0
      - 45.2
@@ -1152,7 +1153,7 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 200.7
      - 8,692
    * - dzh_pcs_rx
-     - ``g_port_0_u_pcs_rx``, large build
+     - ``g_port_0_u_pcs_rx``, large build, RTL of release 1.0
      - 22,327
      - 2,768.5
      - 41.8
@@ -1164,7 +1165,7 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 41.5
      - 7,582
    * - dzh_pcs_tx
-     - ``g_port_0_u_pcs_tx``, large build
+     - ``g_port_0_u_pcs_tx``, large build, RTL of release 1.0
      - 18,918
      - 2,590.4
      - 42.5
@@ -1188,7 +1189,7 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 47.6
      - 9,048
    * - dzh_feed, walker block
-     - ``g_venue_0_u_feed_u_walk``, large build
+     - ``g_venue_0_u_feed_u_walk``, large build, RTL before the settle path
      - 17,763
      - 2,204.4
      - 48.3
@@ -1332,7 +1333,7 @@ Run time is the sum of the stage times on a shared machine with 4 threads (3 for
      - 33.4
      - 6,328
    * - dzh_feed, line buffer block
-     - ``g_venue_0_u_feed_u_line_a``, large build
+     - ``g_venue_0_u_feed_u_line_a``, large build, line RTL before the verdict fix
      - 40,006
      - 26,153.6
      - 41.0

@@ -5,13 +5,35 @@ set io_min_delay 50
 set pointer_width 4
 
 # D pins of the first stage of each dzh_sync_bits instance with this name, bits 0 to width - 1
+#
+# A hierarchical net search stops at the first instance that matches, so in a design that links
+# unit instances under the top, each instance is searched on its own.
 proc dzh_sync_inputs {name width} {
+  set scopes [list ""]
+  foreach cell [get_cells -quiet *] {
+    if {[get_property $cell is_hierarchical]} {
+      lappend scopes "[string map {[ \\[ ] \\]} [get_full_name $cell]]/"
+    }
+  }
   set pins {}
+  set seen {}
   for {set bit 0} {$bit < $width} {incr bit} {
-    foreach net [get_nets -quiet -hierarchical "*$name.stage\[$bit\]"] {
-      foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
-        set cell [get_cells -of_objects $driver]
-        lappend pins [get_pins "[get_full_name $cell]/D"]
+    foreach scope $scopes {
+      set pattern "${scope}*$name.stage\[$bit\]"
+      if {$scope eq ""} {
+        set nets [get_nets -quiet -hierarchical $pattern]
+      } else {
+        set nets [get_nets -quiet $pattern]
+      }
+      foreach net $nets {
+        if {[dict exists $seen [get_full_name $net]]} {
+          continue
+        }
+        dict set seen [get_full_name $net] 1
+        foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+          set cell [get_cells -of_objects $driver]
+          lappend pins [get_pins "[get_full_name $cell]/D"]
+        }
       }
     }
   }

@@ -158,8 +158,7 @@ module dzh_feed_arb_proof
   // Every number below mark has been delivered or declared a gap. A delivered message and a
   // declared gap must both start at or above it, so no number is delivered twice, none is
   // delivered after being declared a gap, and deliveries come in increasing order.
-  // The gap event is taken a cycle late, to line it up with the first message of its packet.
-  dzh_feed_event_t gap_q;
+  // The walker registers the gap event, which lines it up with the first message of its packet.
   logic [SEQ_W-1:0] mark;
   logic [SEQ_W-1:0] after_gap;
   logic [SEQ_W:0] gap_end;
@@ -168,24 +167,22 @@ module dzh_feed_arb_proof
 
   assign shown = walk.slot[1].valid;
   assign shown_seq = walk.slot[1].seq;
-  assign gap_end = {1'b0, gap_q.first_seq} + (SEQ_W + 1)'(gap_q.count);
-  assign after_gap = gap_q.valid ? gap_end[SEQ_W-1:0] : mark;
+  assign gap_end = {1'b0, gap_event.first_seq} + (SEQ_W + 1)'(gap_event.count);
+  assign after_gap = gap_event.valid ? gap_end[SEQ_W-1:0] : mark;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      gap_q <= '0;
       mark  <= '0;
     end else begin
-      gap_q <= gap_event;
       mark  <= shown ? shown_seq + 1'b1 : after_gap;
     end
   end
 
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      if (gap_q.valid) begin
-        assert (gap_q.first_seq >= mark);
-        assert (gap_q.count != '0);
+      if (gap_event.valid) begin
+        assert (gap_event.first_seq >= mark);
+        assert (gap_event.count != '0);
         assert (!gap_end[SEQ_W]);
       end
       if (shown) begin

@@ -212,26 +212,12 @@ module dzh_feed
 
   logic [$clog2(EVENT_SOURCES+1)-1:0] events_lost;
 
-  // events and counter steps are registered once, to keep the queue and the counter adders off
-  // the decoder path
-  dzh_feed_event_t events_q[EVENT_SOURCES];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < EVENT_SOURCES; i++) begin
-      if (rst) begin
-        events_q[i] <= '0;
-      end else begin
-        events_q[i] <= events[i];
-      end
-    end
-  end
-
   dzh_feed_event_queue #(
       .SOURCES(EVENT_SOURCES)
   ) u_event_queue (
       .clk (clk),
       .rst (rst),
-      .push(events_q),
+      .push(events),
       .out (hostq.event_in[VENUE]),
       .lost(events_lost)
   );
@@ -249,6 +235,7 @@ module dzh_feed
   logic [CSR_DW-1:0] counter[CNT_TOTAL];
   logic [CNT_TOTAL-1:0][2:0] counter_add;
   logic [CNT_TOTAL-1:0][2:0] counter_add_q;
+  logic [CNT_TOTAL-1:0][2:0] walk_add;
 
   assign reg_ofs = csr.req.addr - dzh_regs_pkg::venue_addr(8'(VENUE), dzh_regs_pkg::FEED_BLOCK);
   assign reg_hit = csr.req.valid && csr.req.addr >= dzh_regs_pkg::venue_addr(
@@ -283,18 +270,23 @@ module dzh_feed
     end
   end
 
+  // Counter steps are registered once, to keep the counter adders off the arbiter and line
+  // paths. The walker's steps and events arrive registered already.
   always_comb begin
     counter_add = '0;
     counter_add[CNT_DUPLICATES] = 3'(arb_duplicate[0]) + 3'(arb_duplicate[1]);
-    counter_add[CNT_GAPS] = 3'(events[0].valid);
-    counter_add[CNT_MALFORMED] = 3'(count_malformed) + 3'(arb_short[0]) + 3'(arb_short[1]);
-    counter_add[CNT_UNKNOWN] = 3'(count_unknown);
+    counter_add[CNT_MALFORMED] = 3'(arb_short[0]) + 3'(arb_short[1]);
     counter_add[CNT_DROPPED] = 3'(arb_drop[0]) + 3'(arb_drop[1]) + 3'(drop_line[0]) +
         3'(drop_line[1]);
-    counter_add[CNT_TAINTED] = 3'(events[2].valid) + 3'(events[3].valid) + 3'(events[4].valid);
     counter_add[CNT_EVENTS_LOST] = events_lost;
-    counter_add[CNT_MESSAGES] = 3'(count_message);
-    counter_add[CNT_PACKETS] = 3'(count_packet);
+
+    walk_add = '0;
+    walk_add[CNT_GAPS] = 3'(events[0].valid);
+    walk_add[CNT_MALFORMED] = 3'(count_malformed);
+    walk_add[CNT_UNKNOWN] = 3'(count_unknown);
+    walk_add[CNT_TAINTED] = 3'(events[2].valid) + 3'(events[3].valid) + 3'(events[4].valid);
+    walk_add[CNT_MESSAGES] = 3'(count_message);
+    walk_add[CNT_PACKETS] = 3'(count_packet);
   end
 
   always_ff @(posedge clk) begin
@@ -303,7 +295,7 @@ module dzh_feed
         counter[i] <= '0;
         counter_add_q[i] <= '0;
       end else begin
-        counter[i] <= counter[i] + CSR_DW'(counter_add_q[i]);
+        counter[i] <= counter[i] + CSR_DW'(counter_add_q[i]) + CSR_DW'(walk_add[i]);
         counter_add_q[i] <= counter_add[i];
       end
     end

@@ -301,19 +301,27 @@ module dzh_feed_walk
 
   // queue and counters
   logic packet_done;
+  logic count_malformed_next;
+  logic count_unknown_next;
+  logic count_message_next;
+  logic count_packet_next;
 
   always_comb begin
     pop = go && !more;
     packet_done = at_end || (state == PACKET_SKIP && go && head.eop);
-    count_packet = header_accept;
-    count_malformed = any_malformed;
-    count_message = starting && show_new;
-    count_unknown = starting && show_new && !known;
+    count_packet_next = header_accept;
+    count_malformed_next = any_malformed;
+    count_message_next = starting && show_new;
+    count_unknown_next = starting && show_new && !known;
   end
 
   assign active = !idle;
 
   // events
+  dzh_feed_event_t gap_next;
+  dzh_feed_event_t malformed_next;
+  dzh_feed_event_t tainted_next;
+  dzh_feed_event_t late_tainted_next[2];
   logic [IDX_W-1:0] shown_after;
   logic owe_verdict;
   logic owe_new;
@@ -360,34 +368,59 @@ module dzh_feed_walk
         shown_after != '0;
     owe_new = owe_verdict && !head.packet.verdict_valid;
 
-    gap_event = '0;
-    gap_event.valid = header_accept && header_gap;
-    gap_event.kind = FEV_GAP;
-    gap_event.venue = VENUE_W'(VENUE);
-    gap_event.first_seq = expected_q;
-    gap_event.count = (gap_size[SEQ_W-1:32] != '0) ? '1 : gap_size[31:0];
+    gap_next = '0;
+    gap_next.valid = header_accept && header_gap;
+    gap_next.kind = FEV_GAP;
+    gap_next.venue = VENUE_W'(VENUE);
+    gap_next.first_seq = expected_q;
+    gap_next.count = (gap_size[SEQ_W-1:32] != '0) ? '1 : gap_size[31:0];
 
-    malformed_event = '0;
-    malformed_event.valid = run && any_malformed && bad_inside[bad_pick];
-    malformed_event.kind = FEV_MALFORMED;
-    malformed_event.venue = VENUE_W'(VENUE);
-    malformed_event.first_seq = bad_first[bad_pick];
-    malformed_event.count = 32'(bad_count[bad_pick]);
+    malformed_next = '0;
+    malformed_next.valid = run && any_malformed && bad_inside[bad_pick];
+    malformed_next.kind = FEV_MALFORMED;
+    malformed_next.venue = VENUE_W'(VENUE);
+    malformed_next.first_seq = bad_first[bad_pick];
+    malformed_next.count = 32'(bad_count[bad_pick]);
 
-    tainted_event = '0;
-    tainted_event.valid = owe_verdict && head.packet.verdict_valid && !head.packet.verdict_good;
-    tainted_event.kind = FEV_TAINTED;
-    tainted_event.venue = VENUE_W'(VENUE);
-    tainted_event.first_seq = walk_first_shown;
-    tainted_event.count = 32'(shown_after);
+    tainted_next = '0;
+    tainted_next.valid = owe_verdict && head.packet.verdict_valid && !head.packet.verdict_good;
+    tainted_next.kind = FEV_TAINTED;
+    tainted_next.venue = VENUE_W'(VENUE);
+    tainted_next.first_seq = walk_first_shown;
+    tainted_next.count = 32'(shown_after);
 
     for (int x = 0; x < 2; x++) begin
-      late_tainted_event[x] = '0;
-      late_tainted_event[x].valid = owed_send[x];
-      late_tainted_event[x].kind = FEV_TAINTED;
-      late_tainted_event[x].venue = VENUE_W'(VENUE);
-      late_tainted_event[x].first_seq = owed_first[x][owed_sent[x]];
-      late_tainted_event[x].count = 32'(owed_count[x][owed_sent[x]]);
+      late_tainted_next[x] = '0;
+      late_tainted_next[x].valid = owed_send[x];
+      late_tainted_next[x].kind = FEV_TAINTED;
+      late_tainted_next[x].venue = VENUE_W'(VENUE);
+      late_tainted_next[x].first_seq = owed_first[x][owed_sent[x]];
+      late_tainted_next[x].count = 32'(owed_count[x][owed_sent[x]]);
+    end
+  end
+
+  // Events and counter steps leave the walker registered, which keeps the event queue and the
+  // counter adders of dzh_feed off the walk path.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gap_event <= '0;
+      malformed_event <= '0;
+      tainted_event <= '0;
+      late_tainted_event[0] <= '0;
+      late_tainted_event[1] <= '0;
+      count_malformed <= 1'b0;
+      count_unknown <= 1'b0;
+      count_message <= 1'b0;
+      count_packet <= 1'b0;
+    end else begin
+      gap_event <= gap_next;
+      malformed_event <= malformed_next;
+      tainted_event <= tainted_next;
+      late_tainted_event <= late_tainted_next;
+      count_malformed <= count_malformed_next;
+      count_unknown <= count_unknown_next;
+      count_message <= count_message_next;
+      count_packet <= count_packet_next;
     end
   end
 

@@ -4,8 +4,8 @@ bind dzh_feed dzh_feed_chk #(
     .clk(clk),
     .rst(rst),
     .msg(msg.msg),
-    .gap_event(events[0]),
-    .malformed_event(events[1]),
+    .gap_event(u_walk.gap_next),
+    .malformed_event(u_walk.malformed_next),
     .expected_load(expected_load),
     .expected_value(expected_value),
     .flush_collision((u_line_a.flush_pending && (u_line_a.row_complete || u_line_a.row_final)) ||

@@ -162,7 +162,28 @@ def failures(figures, period_ps):
     for clock, period in figures["clocks"]:
         if abs(period - period_ps) > 0.05:
             found.append(f"clock {clock} at {period} ps")
+    if CORE_CLOCK not in [clock for clock, _ in figures["clocks"]]:
+        found.append(f"no {CORE_CLOCK}")
     return found
+
+
+def check_current(report, results_dir):
+    """Fail on a final report that an unfinished later run of the same design left behind."""
+    stages = [path for path in results_dir.glob("[1-5]_*") if path.is_file()]
+    newer = [path.name for path in stages if path.stat().st_mtime > report.stat().st_mtime]
+    if newer:
+        raise ReportError(f"{report.name} is older than {', '.join(sorted(newer)[:3])}, "
+                          "so the last run did not finish")
+
+
+def read_run(pnr_dir, design, variant="base"):
+    """Figures, run time and peak memory of one finished run; raise ReportError otherwise."""
+    log_dir = pnr_dir / "logs" / "asap7" / design / variant
+    report = pnr_dir / "reports" / "asap7" / design / variant / "6_dzh_final.rpt"
+    figures = read_final(report)
+    check_current(report, pnr_dir / "results" / "asap7" / design / variant)
+    seconds, memory_mb = read_logs(log_dir)
+    return figures, seconds, memory_mb
 
 
 def main():
@@ -175,31 +196,44 @@ def main():
     pnr_dir = (ROOT / args.pnr_dir).resolve()
     runs = sorted(path for path in pnr_dir.glob("logs/asap7/*/*") if path.is_dir())
     if args.designs:
-        runs = [run for run in runs if run.parent.name in args.designs]
-        absent = set(args.designs) - {run.parent.name for run in runs}
-        if absent:
-            print(f"no layout run of {', '.join(sorted(absent))}")
-            return 2
+        # a named design without a run is reported as such, in the order given
+        found = {}
+        for run in runs:
+            found.setdefault(run.parent.name, []).append(run)
+        runs = [run for design in dict.fromkeys(args.designs) for run in found.get(design, [design])]
     if not runs:
         print(f"no layout run under {os.path.relpath(pnr_dir, ROOT)}")
         return 2
 
+    summary = []
     broken = failing = 0
-    for log_dir in runs:
-        design, variant = log_dir.parent.name, log_dir.name
+    for run in runs:
+        if isinstance(run, str):
+            print(f"## {run}\n\nnot laid out: no run under {os.path.relpath(pnr_dir, ROOT)}\n")
+            summary.append((run, "not laid out"))
+            broken += 1
+            continue
+        design, variant = run.parent.name, run.name
         name = design if variant == "base" else f"{design} ({variant})"
-        report = pnr_dir / "reports" / "asap7" / design / variant / "6_dzh_final.rpt"
         try:
-            figures = read_final(report)
-            seconds, memory_mb = read_logs(log_dir)
+            figures, seconds, memory_mb = read_run(pnr_dir, design, variant)
         except (ReportError, OSError) as error:
             print(f"## {name}\n\nnot reported: {error}\n")
+            summary.append((name, f"not reported: {error}"))
             broken += 1
             continue
         print(unit_table(name, figures, seconds, memory_mb))
         found = failures(figures, args.period)
         print("\nSign-off: " + ("; ".join(found) if found else "met") + "\n")
+        summary.append((name, "; ".join(found) if found else "met"))
         failing += bool(found)
+
+    if len(summary) > 1:
+        print("## Summary\n\n| Design | Sign-off |\n|---|---|")
+        print("\n".join(f"| {name} | {status} |" for name, status in summary))
+        met = sum(status == "met" for _, status in summary)
+        print(f"\n{met} of {len(summary)} runs meet sign-off, {failing} miss it and {broken} "
+              "have no figures.")
     if broken:
         return 2
     return 1 if failing else 0

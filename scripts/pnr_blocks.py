@@ -357,6 +357,8 @@ def netlist_current(block, stamp_text):
         return False
     built = min(path.stat().st_mtime for path in outputs)
     inputs = sources(block.build) + [SYN / "synth.tcl"]
+    if block.kind == "rest":
+        inputs.append(SYN / "synth.py")
     if any(path.stat().st_mtime >= built for path in inputs):
         return False
     # the cuts of a rest block are not in its file times
@@ -472,8 +474,9 @@ def main():
             jobs.append((block, synth_args, stamp_text))
     print(f"synthesis: {len(jobs)} of {len(chosen)} netlists missing or older than the RTL",
           flush=True)
-    # the first unit instance brings the top-level elaboration up to date for the others
-    first = [job for job in jobs if job[0].kind == "instance"][:1]
+    # The first run writes the plain Liberty copies, and a unit instance brings the top-level
+    # elaboration up to date, before the others share them.
+    first = ([job for job in jobs if job[0].kind == "instance"] + jobs)[:1]
     for job in first:
         synthesize(*job)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.synth_jobs) as pool:

@@ -186,8 +186,9 @@ def read_rtlil(path):
             # an input left open is a tie-off too
             open_ports = sorted(set(child["ports"]) - set(cell["ports"]))
             ties[instance] = {"ties": cell["ties"], "open": open_ports}
-        tree[path] = {"definition": module["definition"], "hash": module_hash(path, modules, hashes),
-                      "children": module["children"], "ties": ties, "logic": module["logic"]}
+        tree[path] = {"definition": module["definition"], "children": module["children"],
+                      "hash": module_hash(path, modules, hashes), "ties": ties,
+                      "logic": module["logic"]}
     return tree
 
 

@@ -200,7 +200,8 @@ def main():
         found = {}
         for run in runs:
             found.setdefault(run.parent.name, []).append(run)
-        runs = [run for design in dict.fromkeys(args.designs) for run in found.get(design, [design])]
+        runs = [run for design in dict.fromkeys(args.designs)
+                for run in found.get(design, [design])]
     if not runs:
         print(f"no layout run under {os.path.relpath(pnr_dir, ROOT)}")
         return 2

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print the sign-off figures of every layout run under build/pnr."""
 import argparse
+import filecmp
 import os
 import pathlib
 import re
@@ -22,6 +23,8 @@ FINAL_LINE = re.compile(
     r" (?P<limit>[0-9.]+) (?P<bits>\d+) (?P<spread>-?[0-9.]+)"
     r"|(?P<done>done))$")
 CORE_CLOCK = "core_clk"
+# runs of a whole build, synthesized by the flow itself
+WHOLE_DESIGNS = ["dzh_t2t_large", "dzh_t2t_small"]
 KINDS = ["crossing", "crossing_data"]
 STAGE_LINE = re.compile(r"^(\S+)\s+(\d+)\s+(\d+)(?:\s+\S+)?$")
 YOSYS_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
@@ -176,12 +179,31 @@ def check_current(report, results_dir):
                           "so the last run did not finish")
 
 
+def check_netlist(design, report, results_dir):
+    """Fail on a layout of a unit or block whose netlist has changed since."""
+    if design in WHOLE_DESIGNS:
+        return
+    if design.startswith("dzh_t2t_small_"):
+        netlist = ROOT / "build" / "syn-small" / design.replace("_small_", "_", 1) / "netlist.v"
+    else:
+        netlist = ROOT / "build" / "syn" / design / "netlist.v"
+    where = os.path.relpath(netlist, ROOT)
+    if not netlist.exists():
+        raise ReportError(f"no {where}")
+    copy = results_dir / "1_2_yosys.v"
+    if (netlist.stat().st_mtime >= report.stat().st_mtime or not copy.exists()
+            or not filecmp.cmp(copy, netlist, shallow=False)):
+        raise ReportError(f"laid out from another netlist than the present {where}")
+
+
 def read_run(pnr_dir, design, variant="base"):
     """Figures, run time and peak memory of one finished run; raise ReportError otherwise."""
     log_dir = pnr_dir / "logs" / "asap7" / design / variant
     report = pnr_dir / "reports" / "asap7" / design / variant / "6_dzh_final.rpt"
+    results_dir = pnr_dir / "results" / "asap7" / design / variant
     figures = read_final(report)
-    check_current(report, pnr_dir / "results" / "asap7" / design / variant)
+    check_current(report, results_dir)
+    check_netlist(design, report, results_dir)
     seconds, memory_mb = read_logs(log_dir)
     return figures, seconds, memory_mb
 

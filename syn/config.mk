@@ -73,17 +73,26 @@ export CORE_AREA           = $(DZH_CORE_$(DZH_UNIT))
 export MACRO_PLACEMENT_TCL = $(DZH_ROOT)/syn/pnr_bank_macros.tcl
 endif
 
-# The fakeram Liberty gives no clock tree delay, so a separate macro tree only delays the
-# macros. One tree with small leaf clusters put the bank macro clock pins at the latency of the
-# flops.
-DZH_CTS_ARGS_BANK = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+# A fakeram clock pin loads 25 fF. In one tree a leaf took up to six macros across the columns
+# and reached them 400 ps after the flops, so the blocks with macro columns keep the flow's macro
+# tree and give each of its leaves the two macros that face each other across a channel.
+DZH_CTS_ARGS_COLUMNS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 15 \
   -sink_clustering_size 10 -sink_clustering_max_diameter 25
-DZH_CTS_ARGS_g_venue_0_u_book_unit_g_bank_0_u_bank         = $(DZH_CTS_ARGS_BANK)
-DZH_CTS_ARGS_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = $(DZH_CTS_ARGS_BANK)
-DZH_CTS_ARGS_g_venue_0_u_book_unit_u_lookup                = $(DZH_CTS_ARGS_BANK)
+DZH_CTS_ARGS_g_venue_0_u_book_unit_g_bank_0_u_bank         = $(DZH_CTS_ARGS_COLUMNS)
+DZH_CTS_ARGS_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = $(DZH_CTS_ARGS_COLUMNS)
+DZH_CTS_ARGS_g_venue_0_u_book_unit_u_lookup                = $(DZH_CTS_ARGS_COLUMNS)
 ifneq ($(DZH_CTS_ARGS_$(DZH_UNIT)),)
 export CTS_ARGS = $(DZH_CTS_ARGS_$(DZH_UNIT))
 endif
+
+# blocks whose repair may use the library's hold buffers
+DZH_HOLD_BUFFERS = HB1xp67_ASAP7_75t_R HB2xp67_ASAP7_75t_R HB3xp67_ASAP7_75t_R HB4xp67_ASAP7_75t_R
+DZH_HOLD_BUFFERS_u_ord_g_session_0_u_queue = $(DZH_HOLD_BUFFERS)
+DZH_HOLD_BUFFERS_g_venue_0_u_book_unit_u_lookup = $(DZH_HOLD_BUFFERS)
+DZH_HOLD_BUFFERS_g_venue_0_u_book_unit_g_bank_0_u_bank = $(DZH_HOLD_BUFFERS)
+DZH_HOLD_BUFFERS_u_risk_unit_g_venue_0_u_instr_g_bank_0_u_bank = $(DZH_HOLD_BUFFERS)
+export DZH_HOLD_BUFFERS_UNIT = $(DZH_HOLD_BUFFERS_$(DZH_UNIT))
 
 # timing repair before CTS and global route may insert more buffers than the flow's default
 export PRE_CTS_TCL          = $(DZH_ROOT)/syn/pnr_repair.tcl

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesize a build with Yosys and time it with OpenSTA at the slow corner."""
 import argparse
+import collections
 import concurrent.futures
 import gzip
 import json
@@ -47,6 +48,10 @@ class Job:
         self.paths = {}
         self.crossings = []
         self.pointers = {}
+        self.cut = []
+        self.cut_paths = {}
+        self.port_changes = []
+        self.port_check = {}
 
     def slack(self):
         return float(self.paths["worst"]["slack"])
@@ -79,11 +84,11 @@ def library_env(build_dir, build, abc):
     }
 
 
-def up_to_date(out, outputs, env):
+def up_to_date(out, outputs, env, scripts=()):
     file_list = pathlib.Path(env["SYN_FILE_LIST"])
     names = [line.strip() for line in file_list.read_text().splitlines()]
     sources = [ROOT / name for name in names if name.endswith(".sv")]
-    sources += [file_list, SYN / "synth.tcl"]
+    sources += [file_list, SYN / "synth.tcl", *scripts]
     paths = [out / name for name in outputs]
     if not all(path.exists() for path in paths):
         return False
@@ -100,14 +105,256 @@ def synthesize(job, env, mode, units, reuse=False):
         return f"no {', '.join(missing)} to reuse" if missing else None
     if up_to_date(job.out, outputs, env):
         return None
+    return run_yosys(job, env, mode, units, outputs)
+
+
+def run_yosys(job, env, mode, units, outputs, log="yosys.log", **extra):
     for name in outputs:
         (job.out / name).unlink(missing_ok=True)
-    env = dict(env, SYN_OUT=str(job.out), SYN_MODE=mode, SYN_TOP=job.name, SYN_UNITS=units)
+    env = dict(env, SYN_OUT=str(job.out), SYN_MODE=mode, SYN_TOP=job.name, SYN_UNITS=units,
+               **extra)
     status = subprocess.run(
-        ["yosys", "-q", "-l", str(job.out / "yosys.log"), "-c", str(SYN / "synth.tcl")],
+        ["yosys", "-q", "-l", str(job.out / log), "-c", str(SYN / "synth.tcl")],
         cwd=ROOT, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     if status.returncode != 0 or not all((job.out / name).exists() for name in outputs):
-        return f"yosys failed, see {(job.out / 'yosys.log').relative_to(ROOT)}"
+        return f"yosys failed, see {(job.out / log).relative_to(ROOT)}"
+    return None
+
+
+REST_OUTPUTS = ["netlist.v", "stat.json", "netlist.json", "cut.txt", "ports.txt"]
+
+
+def child_regex(pattern):
+    """Tcl regular expression of an instance glob, whose * and ? stay within one name."""
+    return "".join({"*": "[^.]*", "?": "[^.]"}.get(char, re.escape(char)) for char in pattern)
+
+
+def read_cut(job):
+    """Fill the cut children and port changes of a rest block from its records."""
+    job.cut_paths = {}
+    for line in (job.out / "cut.txt").read_text().splitlines():
+        pattern, *paths = line.split()
+        job.cut_paths[pattern] = paths
+    job.port_changes = [line.split() for line in (job.out / "ports.txt").read_text().splitlines()]
+
+
+def synthesize_rest(job, env, reuse=False):
+    """Synthesize a block without its cut children; return an error or None."""
+    job.out.mkdir(parents=True, exist_ok=True)
+    if reuse:
+        missing = [name for name in REST_OUTPUTS if not (job.out / name).exists()]
+        return f"no {', '.join(missing)} to reuse" if missing else None
+    if up_to_date(job.out, REST_OUTPUTS, env, [pathlib.Path(__file__)]):
+        read_cut(job)
+        if list(job.cut_paths) == job.cut:
+            return None
+    for name in REST_OUTPUTS:
+        (job.out / name).unlink(missing_ok=True)
+
+    error = run_yosys(job, env, "cut", job.module, ["cut.json", "matches.txt"], "yosys_cut.log",
+                      SYN_CUT=" ".join(child_regex(pattern) for pattern in job.cut))
+    if error:
+        return error
+    paths = {pattern: [] for pattern in job.cut}
+    for line in (job.out / "matches.txt").read_text().splitlines():
+        index, path = line.split(" ", 1)
+        paths[job.cut[int(index)]].append(path)
+    missing = [pattern for pattern, found in paths.items() if not found]
+    if missing:
+        return f"no instance matches {', '.join(missing)}"
+    children = sorted({path for found in paths.values() for path in found})
+    try:
+        changes = cut_design(job.out / "cut.json", job.out / "rest.json", job.name, children)
+    except (ValueError, KeyError) as error:
+        return f"cannot cut the children ({error})"
+    (job.out / "ports.txt").write_text("".join(" ".join(map(str, line)) + "\n"
+                                               for line in changes))
+
+    error = run_yosys(job, env, "rest", job.module, ["netlist.v", "stat.json", "netlist.json"])
+    if error:
+        return error
+    (job.out / "cut.txt").write_text("".join(f"{pattern} {' '.join(sorted(found))}\n"
+                                             for pattern, found in paths.items()))
+    read_cut(job)
+    return None
+
+
+def port_name(name, first, last, width, taken):
+    """A plain name for bits first to last of a net, unique among the names taken."""
+    name = re.sub(r"[^A-Za-z0-9]+", "_", name).strip("_")
+    if last - first + 1 < width:
+        name += f"_{last}_{first}" if last > first else f"_{first}"
+    while name in taken:
+        name += "_cut"
+    taken.add(name)
+    return name
+
+
+def runs(indices):
+    """Consecutive runs of sorted indices, as (first, last) pairs."""
+    result = []
+    for index in indices:
+        if result and index == result[-1][1] + 1:
+            result[-1][1] = index
+        else:
+            result.append([index, index])
+    return result
+
+
+def cut_design(source, target, top, children):
+    """Take the cut children out of the flat block of a Yosys JSON file and give the block a port
+    for every net that joins its own logic to them; return the port changes."""
+    design = json.loads(source.read_text())
+    module = design["modules"][top]
+    cells = module["cells"]
+    for path in children:
+        outer = [other for other in children if path.startswith(other + ".")]
+        if outer:
+            raise ValueError(f"{path} is inside {outer[0]}, which is cut as well")
+        if path not in cells:
+            raise ValueError(f"no cell {path} after flattening")
+        if "blackbox" not in design["modules"][cells[path]["type"]]["attributes"]:
+            raise ValueError(f"{path} was not kept as a box")
+
+    # drivers and loads of every bit, split between the cut children and the logic that stays
+    cut = set(children)
+    cut_driven, cut_read, own_driven, own_read = set(), set(), set(), set()
+    pins = collections.defaultdict(list)
+    for name, cell in cells.items():
+        for pin, bits in cell["connections"].items():
+            direction = cell["port_directions"][pin]
+            for index, bit in enumerate(bits):
+                if isinstance(bit, str):
+                    continue
+                if name in cut:
+                    pins[bit].append((f"{name}.{pin}", index, len(bits)))
+                    driven, read = cut_driven, cut_read
+                else:
+                    driven, read = own_driven, own_read
+                if direction != "input":
+                    driven.add(bit)
+                if direction != "output":
+                    read.add(bit)
+
+    ports = module["ports"]
+    port_bits = {direction: {bit for port in ports.values() if port["direction"] == direction
+                             for bit in port["bits"] if not isinstance(bit, str)}
+                 for direction in ("input", "output")}
+    if port_bits["input"] & cut_driven:
+        raise ValueError("a cut child drives an input of the block")
+
+    # an input stays whole while any of its bits is read, and an output loses the bits that a
+    # cut child drives
+    passed = port_bits["output"] - cut_driven
+    taken = set(module["netnames"]) | set(ports)
+    changes = []
+    kept_ports = {}
+    for name, port in ports.items():
+        bits = port["bits"]
+        if port["direction"] == "input":
+            kept = [any(bit in own_read or bit in passed for bit in bits)] * len(bits)
+        else:
+            kept = [isinstance(bit, str) or bit not in cut_driven for bit in bits]
+        if all(kept):
+            kept_ports[name] = port
+            continue
+        changes.append(("removed", port["direction"], name, len(bits), "-"))
+        for first, last in runs([index for index, keep in enumerate(kept) if keep]):
+            part = port_name(name, first, last, len(bits), taken)
+            run = bits[first:last + 1]
+            kept_ports[part] = {"direction": "output", "bits": run}
+            module["netnames"][part] = {"hide_name": 0, "bits": run, "attributes": {}}
+            changes.append(("kept", "output", part, len(run), f"{name}[{last}:{first}]"))
+
+    # every other net between the children and the logic that stays becomes a port, named after
+    # the net, or after a child pin where the net has no name of its own
+    roles = {bit: "input" for bit in cut_driven & own_read}
+    roles.update({bit: "output" for bit in (cut_read & own_driven) - port_bits["output"]})
+    scopes = [name + "." for name, cell in cells.items() if cell["type"] == "$scopeinfo"]
+    homes = {}
+    widths = {}
+    for name, net in module["netnames"].items():
+        if net.get("hide_name") or name in kept_ports or not roles.keys() & set(net["bits"]):
+            continue
+        # names from the module itself come first, and among them those of internal nets
+        depth = sum(name.startswith(scope) for scope in scopes)
+        offset = net.get("offset", 0)
+        for index, bit in enumerate(net["bits"]):
+            if bit in roles:
+                key = (0, depth, name in ports, len(name), name, index + offset)
+                homes[bit] = min(homes.get(bit, key), key)
+        widths[name] = len(net["bits"])
+    for bit in roles.keys() - homes.keys():
+        name, index, width = min(pins[bit])
+        homes[bit] = (1, 0, False, len(name), name, index)
+        widths[name] = width
+
+    groups = collections.defaultdict(dict)
+    for bit, role in roles.items():
+        name, index = homes[bit][-2:]
+        groups[(name, role)][index] = bit
+    added = {}
+    for (name, role), bits in sorted(groups.items()):
+        for first, last in runs(sorted(bits)):
+            # a port that carries the whole of a net with a plain name keeps the name
+            if last - first + 1 == widths[name] and re.fullmatch(r"\w+", name):
+                part = name
+            else:
+                part = port_name(name, first, last, widths[name], taken)
+            run = [bits[index] for index in range(first, last + 1)]
+            added[part] = {"direction": role, "bits": run}
+            module["netnames"].setdefault(part, {"hide_name": 0, "bits": run, "attributes": {}})
+            changes.append(("new", role, part, len(run), f"{name}[{last}:{first}]"))
+
+    module["ports"] = {**kept_ports, **added}
+    for path in children:
+        design["modules"].pop(cells.pop(path)["type"], None)
+    target.write_text(json.dumps(design))
+    return changes
+
+
+def check_ports(job):
+    """Count the new port bits that synthesis left without a load or tied to a constant, and the
+    output bits without a driver; return an error or None."""
+    design = json.loads((job.out / "netlist.json").read_text())
+    module = design["modules"][job.name]
+    driven, read, tied = set(), set(), set()
+    for cell in module["cells"].values():
+        directions = cell.get("port_directions")
+        if directions is None:
+            return f"no pin directions for cell type {cell['type']}"
+        for pin, bits in cell["connections"].items():
+            for bit in bits:
+                if directions[pin] != "input":
+                    driven.add(bit)
+                    if cell["type"].startswith("TIE"):
+                        tied.add(bit)
+                if directions[pin] != "output":
+                    read.add(bit)
+    ports = module["ports"]
+    inputs = {bit for port in ports.values() if port["direction"] == "input" for bit in port["bits"]}
+    outputs = {bit for port in ports.values() if port["direction"] == "output"
+               for bit in port["bits"]}
+    new = {name: direction for change, direction, name, *_ in job.port_changes if change == "new"}
+    missing = [name for name in new if name not in ports]
+    if missing:
+        return f"new port {missing[0]} missing from the netlist"
+    sources = driven | inputs
+    loads = read | outputs
+    check = {"unread": [], "tied": [], "undriven": []}
+    for name, port in ports.items():
+        bits = port["bits"]
+        if port["direction"] == "output":
+            if any(not isinstance(bit, str) and bit not in sources for bit in bits):
+                check["undriven"].append(name)
+            if name in new and any(isinstance(bit, str) or bit in tied for bit in bits):
+                check["tied"].append(name)
+        elif name in new and any(bit not in loads for bit in bits):
+            check["unread"].append(name)
+    check["ports"] = [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
+    job.port_check = check
+    if check["undriven"]:
+        return f"output {check['undriven'][0]} has an undriven bit"
     return None
 
 
@@ -298,7 +545,16 @@ def instance_path(job):
 
 def run_instance(job, env, reuse):
     start = time.monotonic()
-    job.error = synthesize(job, env, "unit", job.module, reuse)
+    if job.cut:
+        job.error = synthesize_rest(job, env, reuse)
+        if not job.error:
+            try:
+                read_cut(job)
+                job.error = check_ports(job)
+            except (OSError, ValueError, KeyError) as error:
+                job.error = f"no port check ({error})"
+    else:
+        job.error = synthesize(job, env, "unit", job.module, reuse)
     if not job.error:
         try:
             job.cells, job.area = read_stat(job)
@@ -311,7 +567,7 @@ def run_instance(job, env, reuse):
     return job
 
 
-def run_blocks(modules, build, jobs, build_dir, env, reuse):
+def run_blocks(modules, build, jobs, build_dir, env, reuse, cut=()):
     """Synthesize submodules as layout blocks, each named like a unit instance after its path."""
     blocks = []
     for module in modules:
@@ -320,7 +576,14 @@ def run_blocks(modules, build, jobs, build_dir, env, reuse):
             print(f"not a submodule name: {module}")
             return 2
         name = re.sub(r"[^A-Za-z0-9]+", "_", match[2])
-        blocks.append(Job(name, match[1], module, build_dir / name))
+        unit = match[1]
+        if cut:
+            # the suffix keeps the block apart from the unit netlist of make synth
+            name += "_rest"
+            unit += "_rest"
+        job = Job(name, unit, module, build_dir / name)
+        job.cut = list(cut)
+        blocks.append(job)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         list(pool.map(lambda job: run_instance(job, env, reuse), blocks))
@@ -339,6 +602,46 @@ def row(label, job):
     worst = job.paths["worst"]
     return (f"| {label} | {job.cells} | {job.area:.1f} | {job.slack():.1f} | {worst['depth']} | "
             f"`{worst['start']}` | `{worst['end']}` |")
+
+
+def cut_section(job):
+    path = job.module.split("$", 1)[1]
+    lines = ["", "## Cut children", "",
+             f"`{job.name}` is `{path}` without the child instances below. Every net that joined "
+             "its own logic to a cut child is a port of the block, an input where the child drives "
+             "it and an output where the child reads it.", "",
+             "| Cut | Instances |", "|---|---|"]
+    for pattern in job.cut:
+        found = job.cut_paths.get(pattern, [])
+        lines.append(f"| `{pattern}` | {', '.join(f'`{name}`' for name in found) or 'none'} |")
+    if not job.port_check:
+        return lines
+
+    def total(rows):
+        return f"{len(rows)} | {sum(int(row[3]) for row in rows)}"
+
+    removed = [row for row in job.port_changes if row[0] == "removed"]
+    parts = [row for row in job.port_changes if row[0] == "kept"]
+    new = {direction: [row for row in job.port_changes if row[:2] == ["new", direction]]
+           for direction in ("input", "output")}
+    changed = {row[2] for row in parts + new["input"] + new["output"]}
+    kept = [("", "", name, width) for name, _, width in job.port_check["ports"]
+            if name not in changed]
+    everything = [("", "", name, width) for name, _, width in job.port_check["ports"]]
+    lines += ["", "| Ports | Count | Bits |", "|---|---:|---:|",
+              f"| Ports of the module kept whole | {total(kept)} |",
+              f"| Ports of the module left out or split | {total(removed)} |"]
+    if parts:
+        lines.append(f"| Parts of split outputs, driven by the block | {total(parts)} |")
+    lines += [f"| New inputs, driven by a cut child | {total(new['input'])} |",
+              f"| New outputs, read by a cut child | {total(new['output'])} |",
+              f"| Block | {total(everything)} |", ""]
+    unread = ", ".join(f"`{name}`" for name in job.port_check["unread"]) or "none"
+    tied = ", ".join(f"`{name}`" for name in job.port_check["tied"]) or "none"
+    lines += [f"New inputs with a bit that drives no cell after synthesis: {unread}.",
+              f"New outputs with a bit tied to a constant: {tied}.",
+              "The nets that the new ports carry are listed in `ports.txt` of the block's folder."]
+    return lines
 
 
 def write_report(path, build, units, instances, top, linked=None):
@@ -367,6 +670,10 @@ def write_report(path, build, units, instances, top, linked=None):
         label = f"{unit} ({worst.name}, {len(jobs)} instances)" if len(jobs) > 1 else unit
         lines.append(row(label, worst))
         failing += [job for job in jobs if job.slack() < 0]
+
+    for job in instances:
+        if job.cut:
+            lines += cut_section(job)
 
     if top:
         heading = "Whole design"
@@ -493,6 +800,10 @@ def main():
                              "elaborated module name, for example "
                              "'dzh_book_bank$dzh_t2t.g_venue[0].u_book_unit.g_bank[0].u_bank' "
                              "(repeatable)")
+    parser.add_argument("--cut", action="append",
+                        help="with one --block, leave out this child instance, named by its path "
+                             "below the block with * for any index, for example 'g_bank[*].u_bank' "
+                             "(repeatable); the block is then named with _rest appended")
     parser.add_argument("--link", action="store_true",
                         help="with --unit, also time the top with these instances linked under it "
                              "and every other instance left as a black box")
@@ -505,11 +816,18 @@ def main():
     env = dict(os.environ, **library_env(build_dir, args.build, args.abc))
     units = args.unit or UNITS
 
+    if args.cut and (not args.block or len(args.block) > 1):
+        print("--cut takes exactly one --block")
+        return 2
+    if any(not re.fullmatch(r"[\w.\[\]*?]+", child) for child in args.cut or []):
+        print("--cut takes instance paths such as u_evt or g_bank[*].u_bank")
+        return 2
     if args.block:
         if args.link or args.unit or args.instance:
             print("--block takes no --unit, --instance or --link")
             return 2
-        return run_blocks(args.block, args.build, args.jobs, build_dir, env, args.reuse)
+        return run_blocks(args.block, args.build, args.jobs, build_dir, env, args.reuse,
+                          args.cut or ())
 
     # elaborate the whole design and list the unit instances
     top = Job("dzh_t2t", None, None, build_dir / "dzh_t2t")

@@ -14,13 +14,20 @@ foreach cell $dont_use {
   lappend dont_use_args -dont_use $cell
 }
 
-# macros are black boxes
-foreach lib $macro_libs {
-  read_liberty -lib $lib
-}
+# a rest block comes back from synth.py after its cut children were removed, with the macro
+# boxes in the same file
+if {$::env(SYN_MODE) eq "rest"} {
+  read_json $out_dir/rest.json
+  hierarchy -top $::env(SYN_TOP)
+} else {
+  # macros are black boxes
+  foreach lib $macro_libs {
+    read_liberty -lib $lib
+  }
 
-read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-  -f $::env(SYN_FILE_LIST) --top dzh_t2t
+  read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+    -f $::env(SYN_FILE_LIST) --top dzh_t2t
+}
 
 # each unit instance gets its own netlist so the instances can be synthesized
 # in parallel, and the top keeps them as black boxes under plain module names
@@ -36,9 +43,39 @@ if {$::env(SYN_MODE) eq "top"} {
     yosys rename $module $name
   }
   close $list
-} else {
+} elseif {$::env(SYN_MODE) ne "rest"} {
   hierarchy -top $::env(SYN_UNITS)
   yosys rename $::env(SYN_UNITS) $::env(SYN_TOP)
+}
+
+# Every module is elaborated once per instance path, so the children to cut are found by the
+# path in their module name and kept as boxes through the flattening. synth.py then takes them
+# out of the flat module and reads the result back in rest mode.
+if {$::env(SYN_MODE) eq "cut"} {
+  regsub {^[^$]*\$} $::env(SYN_UNITS) {} block_path
+  set matches [open $out_dir/matches.txt w]
+  foreach module [tee -q -s result.string select -list-mod *] {
+    if {![regsub {^[^$]*\$} $module {} path]
+        || [string first "$block_path." $path] != 0} {
+      continue
+    }
+    set child [string range $path [string length "$block_path."] end]
+    set index 0
+    foreach pattern [split $::env(SYN_CUT) " "] {
+      if {[regexp "^(?:$pattern)\$" $child]} {
+        puts $matches "$index $child"
+        yosys blackbox $module
+      }
+      incr index
+    }
+  }
+  close $matches
+  hierarchy -top $::env(SYN_TOP)
+  yosys proc
+  flatten
+  opt_clean
+  write_json $out_dir/cut.json
+  return
 }
 
 synth -top $::env(SYN_TOP) -flatten -noabc \
@@ -70,3 +107,11 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 tee -o $out_dir/check.txt check
 tee -q -o $out_dir/stat.json stat -json {*}$lib_args
 write_verilog -noexpr -noattr -nohex -nodec $out_dir/netlist.v
+
+# the port check of a rest block needs the pin directions of the cells
+if {$::env(SYN_MODE) eq "rest"} {
+  foreach lib $cell_libs {
+    read_liberty -lib $lib
+  }
+  write_json $out_dir/netlist.json
+}

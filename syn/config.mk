@@ -51,11 +51,23 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # these blocks have more ports than one-track spacing fits on the edge of a 40 % die, so they get
 # a larger die at a lower utilisation
 DZH_UTILIZATION_u_host_u_tbl          = 12
+DZH_UTILIZATION_u_host_rest           = 25
 DZH_UTILIZATION_u_ord_g_port_0_u_port = 0.8
 # upsized flops beside the line buffer macros found no legal site at 40 %
 DZH_UTILIZATION_g_venue_0_u_feed_u_line_a = 35
+# The walker's 2,158 pins packed at one-track spacing filled one die edge, and the global route
+# overflowed beside them once the hold buffers of its input-to-flop paths were placed there.
+DZH_UTILIZATION_g_venue_0_u_feed_u_walk = 30
+DZH_DENSITY_g_venue_0_u_feed_u_walk     = 0.50
+DZH_PINS_g_venue_0_u_feed_u_walk        = -min_distance 4 -min_distance_in_tracks
 ifneq ($(DZH_UTILIZATION_$(DZH_UNIT)),)
 export CORE_UTILIZATION = $(DZH_UTILIZATION_$(DZH_UNIT))
+endif
+ifneq ($(DZH_DENSITY_$(DZH_UNIT)),)
+export PLACE_DENSITY = $(DZH_DENSITY_$(DZH_UNIT))
+endif
+ifneq ($(DZH_PINS_$(DZH_UNIT)),)
+export PLACE_PINS_ARGS = $(DZH_PINS_$(DZH_UNIT))
 endif
 
 # the bank and hash lookup blocks get a die sized to their macro columns, so each macro sits

@@ -23,12 +23,17 @@ Running
      - One instance of the unit (for example ``make synth-parse``), with its report in
        ``build/syn/report_<unit>.md``.
    * - ``make pnr``
-     - The OpenROAD flow from ``syn/config.mk`` and ``syn/constraints.sdc``, with results in
-       ``build/pnr``. ``PNR_UNIT`` selects one unit instance by its netlist name without the
-       ``dzh_t2t_`` prefix (for example ``PNR_UNIT=u_ts_unit``), ``PNR_BUILD`` the build
-       (``large`` by default, or ``small``), ``PNR_TARGET`` a stage of the flow (``synth``,
-       ``floorplan``, ``place``, ``cts``, ``route``, ``finish``) and ``NUM_CORES`` the threads
-       (4 by default). It is not part of CI.
+     - Every block of ``syn/pnr_blocks.txt`` (see Block list), or with ``PNR_UNIT`` one unit
+       instance or block by its netlist name without the ``dzh_t2t_`` prefix (for example
+       ``PNR_UNIT=u_ts_unit``), through the OpenROAD flow from ``syn/config.mk`` and
+       ``syn/constraints.sdc``, with results in ``build/pnr``. ``PNR_BUILD`` selects the build of
+       a single run (``large`` by default, or ``small``), ``PNR_TARGET`` a stage of the flow
+       (``synth``, ``floorplan``, ``place``, ``cts``, ``route``, ``finish``), ``NUM_CORES`` the
+       threads of each run (4 by default), ``PNR_JOBS`` the runs at a time (2) and ``PNR_BLOCKS``
+       a subset of the list. It is not part of CI.
+   * - ``make pnr-check``
+     - Checks that ``syn/pnr_blocks.txt`` covers every unit instance of the large build and
+       prints which block takes each instance.
    * - ``make pnr-report``
      - The sign-off table of every run under ``build/pnr`` (``scripts/pnr_report.py``).
    * - ``make gate``
@@ -1960,8 +1965,21 @@ overflow (18.3 % of the routing resources used), the repair met hold with 37 mor
 brought the worst setup slack at WC from -126.6 to -7.4 ps, on the path from the ``entry`` input
 to the ``malformed_event`` output, which crosses the block without a flop. The incremental global
 route after that repair stopped with ``GRT-0232``, routing congestion too high, 50 minutes into
-the global route stage, with 41,908 cells placed. The run has no sign-off figures. A second run
-at a lower utilisation was not made.
+the global route stage, with 41,908 cells placed. The run has no sign-off figures. 
+Three more runs followed at 30 % utilisation with a placement density of 0.50. The first, on the
+same RTL, left hold missed by 287.0 ps after the repair at the clock tree, and after global route
+the repair met hold and
+left -26.1 ps of setup at WC on that path. It was stopped in the incremental global route. The
+walker now registers its events and counter steps at its outputs, where dzh_feed registered them
+before, so the events and counters change in the same cycles at the unit's ports and the block
+meets the clock by 937.8 ps before placement (36,252 cells). On it the repair placed 9,852 hold
+buffers after the clock tree and met hold, and the first global route stopped with a total
+overflow of 1,610, all 661 congested regions lying within 10 um of the die edge where its 2,158
+pins sat at one-track spacing. With the pins four
+tracks apart (``DZH_PINS_g_venue_0_u_feed_u_walk`` in ``syn/config.mk``) the global route had no
+overflow, the repair after it found no setup violation and met hold, and detailed route left 10,394
+violations after its first pass. The kernel stopped that run for lack of memory at 14.8 GB during
+the first optimization pass, 54 minutes into detailed route with three threads.
 
 The dzh_feed line buffer block ``g_venue_0_u_feed_u_line_a`` holds seven macros: the four line
 banks (``fakeram7_256x256``) and the three 39-bit columns of the packet record RAM
@@ -2131,7 +2149,7 @@ Logic outside the blocks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The logic of a unit's own module, and every submodule too large to be a block, is not laid out by
-the blocks. The gate counts below come from a Yosys run without ABC that keeps the hierarchy
+the submodule blocks, but by the rest blocks below. The gate counts below come from a Yosys run without ABC that keeps the hierarchy
 (``synth -noabc`` on the unit instance, ``stat`` per module), so they are generic gates, not ASAP7
 cells. The ratio of ASAP7 cells to generic gates was 0.6 to 2.5 over the blocks above.
 
@@ -2187,6 +2205,96 @@ cells. The ratio of ASAP7 cells to generic gates was 0.6 to 2.5 over the blocks 
      - The unit's own module and the own module of ``u_slow``
      - 3,083 and 6,276
      - 2,587 and 5,063 in the small build.
+
+Rest blocks
+^^^^^^^^^^^
+
+The logic of a unit's own module, and of submodules that are not blocks themselves, is laid out
+as a rest block. A rest block is a module synthesized with the child instances that are laid out
+as blocks left out:
+
+.. code-block:: sh
+
+   syn/synth.py --block 'dzh_host$dzh_t2t.u_host' --cut u_axil --cut u_tbl --cut u_txi \
+     --cut u_log --cut u_rej --cut u_evt --cut 'u_slow.g_port[*].u_port'
+   make pnr PNR_UNIT=u_host_rest
+
+Each ``--cut`` names a child instance by its path below the module as ``read_slang`` elaborates
+it, for example ``u_evt``, ``g_bank[0].u_bank`` or ``u_slow.g_port[3].u_port``. A ``*`` stands
+for any part of one instance name, so ``g_bank[*].u_bank`` cuts every bank. The run exits with 2
+when a ``--cut`` matches no instance or names an instance inside another cut child. The netlist
+and the report take the block name with ``_rest`` appended (``build/syn/dzh_t2t_u_host_rest``),
+so a rest block never replaces the netlist of a unit instance.
+
+The cut children are kept as black boxes while the module is flattened and are then removed.
+Every net between the remaining logic and a cut child becomes a port of the rest block, an input
+where the child drives it and an output where the child reads it. The port is named after the
+net, with the bit range appended when it carries only part of the net (``result_tag_2_0``), and
+after the child pin when the net has no name of its own. A port of the module that only cut
+children drive or read is left out, because that connection lies wholly outside the rest block,
+and so is a net between two cut children. An output of the module that a cut child drives and the
+remaining logic reads becomes an input. The new ports take the same input and output delays as
+every other port.
+
+``cut.txt`` in the block's folder lists the instances that each ``--cut`` matched, and
+``ports.txt`` every port left out or added, with the net and bits it carries. After synthesis the
+output ports are checked for a driver on every bit, and a missing driver is a failure (exit 2).
+The report lists the cut instances, counts the ports, and names any new input that drives no cell
+and any new output with a bit tied to a constant.
+
+.. list-table:: Rest blocks synthesized, large build
+   :header-rows: 1
+   :widths: 34 12 12 12 30
+
+   * - Rest block
+     - Cells
+     - Port bits
+     - Slack (ps)
+     - Worst path
+   * - ``u_host_rest``
+     - 12,331
+     - 3,523
+     - 1,534.9
+     - ``csr.rdata[928]`` to ``bus_rdata[0]``, 5 levels
+   * - ``g_venue_0_u_book_unit_rest``
+     - 15,239
+     - 8,159
+     - 1,249.2
+     - ``msg.msg[685]`` to ``push_data[10]``, 13 levels
+   * - ``u_ord_rest``
+     - 25,261
+     - 10,559
+     - 497.7
+     - ``sess_tcp[40]`` to ``tmpl_tcp_part[16]``, 27 levels
+
+The shared register reader ``u_csr_read`` of dzh_host stays in the rest block. Cut, it turns the
+path from its read address through the register multiplexer of dzh_host and back into a
+combinational path between two ports of the rest block. The worst path of ``u_ord_rest`` runs
+from an input driven by ``u_sess`` to an output read by ``u_tmpl`` without a register, so in the
+unit that path also crosses two block boundaries, which no block layout signs off.
+
+Block list
+^^^^^^^^^^
+
+``syn/pnr_blocks.txt`` lists the 76 blocks that plain ``make pnr`` lays out. Each line gives the
+layout name, the build, the kind of netlist (a unit instance of ``--instance``, a submodule of
+``--block`` or a rest block of ``--block`` with ``--cut``), the module, and for a rest block the
+children it cuts. A unit of up to 40,000 cells is a block whole, and a larger one is split into
+submodule blocks and a rest block. One block stands for other instances (``for ...`` on its line)
+only where they have the same definition, the same parameter values and the same tie-offs, so the
+per-port units, which take their port number as a parameter, have a block for each port.
+``make pnr-check`` elaborates the large build and fails unless every unit instance is covered
+exactly once, whole, by a block that stands for it, or by a rest block whose cuts are exactly the
+listed blocks below it. The six AND cells of the top level that form the ``rx_sof`` taps of dzh_ts
+are the only logic outside every block.
+
+``scripts/pnr_blocks.py`` then synthesizes every netlist of the list that is missing or older than
+the RTL or the synthesis scripts, runs the flow on every block whose layout is not of its present
+netlist, ``PNR_JOBS`` at a time, with a log per block in ``build/pnr/blocks``, and goes on past a
+block whose run stops. It ends with the sign-off table of exactly the listed blocks and exits with
+a nonzero status when a block has no finished layout or misses sign-off. The list has not been run
+as a whole. The blocks that meet sign-off on the current RTL and those that miss it are given in the
+README (Layout of every block).
 
 Limits
 ^^^^^^

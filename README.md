@@ -35,7 +35,7 @@ known issues with its figure and reason.
 | Long runs | 26 passed: 10,000 triggers at every rate pairing, 20,000-frame line-rate runs, 20,000 packets with a lagging line, and the host frame tests at two more seeds and +-100 ppm | `make test-long` |
 | Gate level, small build, fast mapping | `top_main_path` passes on the netlist, and every control output is known after reset from X | `make gate` |
 | Synthesis, each unit timed alone | every unit but dzh_risk keeps the 300 ps margin (see dzh_risk timing margin); the whole design was first synthesized at once after the release (see Measured results) | `make synth-<unit>` |
-| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and four blocks of the larger units meet it as blocks: the dzh_ord port block, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator; the rest is a miss (Layout of the large units under known issues gives the blocks that meet it on the current RTL) | `make pnr`, `make pnr-report` |
+| Layout through route at the slow and fast corners | dzh_ts, dzh_mac_rx, dzh_parse, dzh_pcs_rx and dzh_pcs_tx meet sign-off whole, and four blocks of the larger units meet it as blocks: the dzh_ord port block, the dzh_feed walker, the dzh_host event queue and the dzh_trig rule evaluator; the rest is a miss (Layout of every block under known issues gives the blocks that meet it on the current RTL) | `make pnr`, `make pnr-report` |
 
 Work since the release adds the RS-FEC links in part (see Features and RS-FEC under known issues),
 with the cancel of frames on a nonzero syndrome and its settle events, the RS-FEC transmit path, the
@@ -81,7 +81,7 @@ targets as CI. `make model` needs rumur, the equivalence proofs of surviving mut
 | `make model` | The Murphi models (outside CI) |
 | `make mutants` | The planted test bugs of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make synth` | Synthesis and pre-placement timing (outside CI) |
-| `make pnr`, `make pnr-report` | Layout of one unit with the OpenROAD flow, and the table of its sign-off figures (outside CI) |
+| `make pnr`, `make pnr-check`, `make pnr-report` | Layout of every block of `syn/pnr_blocks.txt` with the OpenROAD flow, or of one block with `PNR_UNIT`, and the table of their sign-off figures; `make pnr-check` only checks that the list covers every unit instance (outside CI) |
 | `make gate` | Gate-level runs of the small build (outside CI) |
 | `make regs` | Regenerates the register package, the C header and the register tables |
 
@@ -226,8 +226,8 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Formal proofs | 20 pass, none known: 16 unbounded, 3 bounded at 10 to 24 cycles and `rx_fifo_bmc` at 40 steps of the global clock, 180 s with 2 jobs beside the coverage merge in the last CI run | `make formal` |
 | A/B arbitration and order port models | 861,586 and 2,095,138 states, no error, 4 s and 12 s of search on eight threads (the order port model with the resend of an order aborted for a pending verdict) | `make model` |
 | CI on two cores, clean clone of 46fe816, empty HOME | passed in 74.0 minutes (4,439 s) with the other six cores of the machine running block synthesis and a layout: lint and elab 161 s, `make test` with coverage 3,711 s (testbenches built after 1,466 s), coverage beside the proofs 115 s, mutants 450 s; aim 100 minutes | `taskset -c 0,1 bash .ci/run` |
-| Synthesis of the whole large build, slow corner, before placement | each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_risk at 426.7 ps, dzh_ord at 466.8 ps and dzh_feed at 573.4 ps; the whole design (2,455,049 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; no failing path (Synthesis and timing, Whole design) | `make synth`, run as `syn/synth.py --jobs 2` on two shared cores: 2 hours 11 minutes including a restart that reused the top-level, dzh_host and dzh_ts netlists, with a peak of 6,989 MB in the timing of the whole design |
-| Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,061.5 ps, dzh_parse to dzh_feed 1,094.9 ps, and dzh_risk through dzh_ord back to dzh_risk 1,585.1 ps | the same `make synth` run |
+| Synthesis of the whole large build, slow corner, before placement, clean clone of f130e0a | passed: each of the 34 unit instances timed alone keeps the 300 ps margin, the lowest being dzh_ord at 361.5 ps, dzh_risk at 426.7 ps and dzh_feed at 601.3 ps; the whole design (2,499,230 cells and macros) meets the clock by 559.3 ps, on a path inside dzh_risk; the Gray pointers of all six receive ports held to half a period, with a skew of at most 18.6 ps; no failing path (Synthesis and timing, Whole design) | `make synth`: 2 hours 2 minutes on eight cores shared with three layouts |
+| Crossings between the unit instances of the whole large build | 949.2 ps or more on every crossing: dzh_trig to dzh_risk 949.2 ps, dzh_book to dzh_trig 962.1 ps, dzh_parse to dzh_ord 1,002.0 ps, dzh_risk to dzh_ord 1,004.0 ps and dzh_parse to dzh_feed 1,140.3 ps | the same `make synth` run |
 | RX clock crossings of dzh_pcs_rx, large build, slow corner, before placement | worst slack 1,722.5 ps on the data paths from `rx_clk` to `core_clk` (limit one core period, 29 levels from the FIFO storage), 1,397.8 ps on the Gray pointer paths (limit half a period), pointer skew 16.8 ps; the unit at 55,811 cells and 1,323.5 ps | `make synth-pcs_rx` |
 | Layout of the small build's dzh_pcs_rx (10,167 cells) with the RX clock crossings timed | every net routed, no DRC violation, setup and hold slack 1,306.0 and 32.8 ps at WC, 1,479.3 and 30.4 ps at BC; crossing data paths 1,844.9 ps (`rx_clk` to `core_clk`) and 2,931.7 ps (back) at WC, pointer skew at most 62.3 ps at WC against a limit of 1,551.5 ps | `make pnr PNR_BUILD=small PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
 | Gate-level small build (1,048,829 cells and macros, fast mapping) from X in Icarus, combinational cells as assigns of the ASAP7 TT RVT Liberty functions (checked against the ASAP7 TT Verilog models with 0, 1 and X inputs), TT SEQ flop model | every control output, tx_word and the AXI4-Lite responses known in each of the 2,000 cycles after reset | `make gate` (37.5 minutes on two cores, synthesis included) |
@@ -238,7 +238,7 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of dzh_pcs_rx (22,327 cells) through route, on the RTL of release 1.0 with the crossings untimed | every net routed, no DRC violation, setup and hold slack 1,191.6 and 21.7 ps at WC, 2,213.8 and 29.6 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_rx`, `make pnr-report` |
 | Layout of dzh_pcs_tx (18,918 cells) through route, on the RTL of release 1.0, before RS-FEC | every net routed, no DRC violation, setup and hold slack 1,399.5 and 35.7 ps at WC, 1,648.7 and 31.0 ps at BC | `make pnr PNR_UNIT=g_port_0_u_pcs_tx`, `make pnr-report` |
 | Layout of the dzh_ord port block `u_ord.g_port[0].u_port` (5,185 cells), standing for the four feed ports of dzh_ord | every net routed, no DRC violation, setup and hold slack 561.5 and 79.4 ps at WC, 1,222.4 and 40.7 ps at BC | `syn/synth.py --block 'dzh_ord_port$dzh_t2t.u_ord.g_port[0].u_port'`, `make pnr PNR_UNIT=u_ord_g_port_0_u_port`, `make pnr-report` |
-| Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout), on the RTL before the settle path (the current walker has 34,272 cells before placement and no layout that meets sign-off) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
+| Layout of the dzh_feed walker block `u_feed.u_walk` (17,763 cells after layout), on the RTL before the settle path (the current walker, with its events registered, has 36,252 cells before placement and no layout that meets sign-off) | every net routed, no DRC violation, setup and hold slack 39.6 and 34.6 ps at WC, 1,029.0 and 28.6 ps at BC | `syn/synth.py --block 'dzh_feed_walk$dzh_t2t.g_venue[0].u_feed.u_walk'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_walk`, `make pnr-report` |
 | Layout of the dzh_host event queue block `u_host.u_evt` (20,699 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,485.4 and 48.0 ps at WC, 1,692.6 and 29.4 ps at BC | `syn/synth.py --block 'dzh_host_evt$dzh_t2t.u_host.u_evt'`, `make pnr PNR_UNIT=u_host_u_evt`, `make pnr-report` |
 | Layout of the dzh_trig rule evaluator block `u_trig.u_eval` (36,660 cells after layout, 10,536 of them hold buffers) | every net routed, no DRC violation, setup and hold slack 763.3 and 73.5 ps at WC, 1,816.4 and 26.2 ps at BC | `syn/synth.py --block 'dzh_trig_eval$dzh_t2t.g_venue[0].u_trig.u_eval'`, `make pnr PNR_UNIT=g_venue_0_u_trig_u_eval`, `make pnr-report` |
 | Layout of the dzh_ord host TX injection block `u_ord.u_txi` (10,686 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,164.9 and 30.6 ps at WC, 1,542.3 and 27.5 ps at BC | `syn/synth.py --block 'dzh_ord_txi$dzh_t2t.u_ord.u_txi'`, `make pnr PNR_UNIT=u_ord_u_txi`, `make pnr-report` |
@@ -249,8 +249,10 @@ Every figure below was printed by the test named (a test of `make test`, selecte
 | Layout of the dzh_host TX injection block `u_host.u_txi` (961 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,649.6 and 16.5 ps at WC, 1,763.9 and 36.1 ps at BC | `syn/synth.py --block 'dzh_host_txi$dzh_t2t.u_host.u_txi'`, `make pnr PNR_UNIT=u_host_u_txi`, `make pnr-report` |
 | Layout of the dzh_host AXI4-Lite block `u_host.u_axil` (920 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,615.0 and 9.2 ps at WC, 1,755.3 and 33.2 ps at BC | `syn/synth.py --block 'dzh_host_axil$dzh_t2t.u_host.u_axil'`, `make pnr PNR_UNIT=u_host_u_axil`, `make pnr-report` |
 | Layout of the dzh_host order log block `u_host.u_log` with its buffer macro (4,137 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,422.4 and 21.3 ps at WC, 1,711.9 and 9.1 ps at BC | `syn/synth.py --block 'dzh_host_log$dzh_t2t.u_host.u_log'`, `make pnr PNR_UNIT=u_host_u_log`, `make pnr-report` |
-| Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout), standing for the six slow-path ports | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
-| Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: stops in clock tree synthesis, where hold is missed by up to 752.6 ps on 1,294 endpoints and the repair stops at the 40 % budget with 8,441 hold buffers placed and 534.9 ps still missing (see Layout of the large units) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
+| Layout of the dzh_host slow-path port block `u_host.u_slow.g_port[0].u_port` with its row macro (17,317 cells after layout) | every net routed, no DRC violation, setup and hold slack 1,415.4 and 43.3 ps at WC, 1,722.6 and 15.3 ps at BC | `syn/synth.py --block 'dzh_host_slow_port$dzh_t2t.u_host.u_slow.g_port[0].u_port'`, `make pnr PNR_UNIT=u_host_u_slow_g_port_0_u_port`, `make pnr-report` |
+| Layout of the dzh_ord session queue block `u_ord.g_session[0].u_queue` (13,807 cells after layout), standing for the eight session queues, with the library's hold buffers allowed in the timing repair | every net routed, no DRC violation, setup and hold slack 1,085.8 and 31.7 ps at WC, 1,508.8 and 29.7 ps at BC; 60.5 minutes, 4,324 MB | `make pnr PNR_UNIT=u_ord_g_session_0_u_queue`, `make pnr-report` |
+| Layout of the dzh_host rest block `u_host_rest`, the logic of dzh_host outside its blocks (17,034 cells after layout, 3,523 port bits) | every net routed, no DRC violation, setup and hold slack 1,410.1 and 33.3 ps at WC, 1,691.7 and 29.0 ps at BC; 99.6 minutes, 5,805 MB | `make pnr PNR_UNIT=u_host_rest`, `make pnr-report` |
+| Layout of the dzh_book hash lookup block `u_book_unit.u_lookup` with its 24 table macros in columns (3,405 cells before layout) | misses sign-off: with the library's hold buffers allowed in the repair and a clock tree that gives each leaf the two macros facing each other across a channel, hold was met after the clock tree (1,657 hold buffers) and after global route, and detailed route left 769 violations after its first pass and was then stopped by the kernel for lack of memory at 9.5 GB beside other runs (see Layout of every block) | `syn/synth.py --block 'dzh_book_lookup$dzh_t2t.g_venue[0].u_book_unit.u_lookup'`, `make pnr PNR_UNIT=g_venue_0_u_book_unit_u_lookup` |
 | Layout of the dzh_feed line buffer block `u_feed.u_line_a` with its seven macros placed by the flow (40,006 cells after layout), standing for the two lines of both venues, on the line RTL before the verdict fix of design review row 43 (no layout of the current RTL meets sign-off, see Layout of the dzh_feed line buffer block on the current RTL) | every net routed, no DRC violation, setup and hold slack 80.1 and 53.8 ps at WC, 991.7 and 17.4 ps at BC | `syn/synth.py --block 'dzh_feed_line$dzh_t2t.g_venue[0].u_feed.u_line_a'`, `make pnr PNR_UNIT=g_venue_0_u_feed_u_line_a`, `make pnr-report` |
 
 The longer runs of `make test-long` below were made on this release's final RTL. All 10
@@ -288,7 +290,7 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | Book host access and latency | A host table access that has waited 16 cycles holds the feed until it is served, so triggers of that venue can be delayed by about 20 cycles while host writes run. Under keys of one bank a state write is granted only with room in the bank's write buffer, so there it usually waits for that hold (`book_host_pressure`). |
 | Rate after core reset | The RATE bit of each RX PCS resets to 10G with core_rst, as its register table states, so a 25G port is out of lock after a core reset until the host sets the rate again. |
 | Latency spread at its limit | With a 25G feed and a 10G order port, frames five characters apart give a spread of exactly 3 cycles (21 to 24), the limit, because the FIFO backlog and the clock crossing can add (a wait that begins inside a 25G frame lasts until two entries can be merged, as the RX PCS latency section states), and 10,000 triggers at 10G at +-100 ppm on the large build give 20 to 23, also 3. The backlog term in dzh_pcs_rx has not been removed. |
-| Layout of the large units | dzh_feed, dzh_book, dzh_trig, dzh_risk, dzh_ord and dzh_host are larger than the about 30,000 cells that one layout run takes on this machine, so they are laid out as full-size submodule blocks (`syn/synth.py --block`), one instance standing for each group of identical ones (Synthesis and timing, Layout blocks). Twelve blocks meet sign-off on the current RTL: the dzh_ord port block and host TX injection, the dzh_feed event queue, intake and arbiter, the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log and slow-path port, and the dzh_trig rule evaluator. Each of their layouts was made on the netlist that the current RTL synthesizes to (Synthesis and timing, Layouts and the current RTL). The dzh_feed walker block met it on the RTL before the settle path, at 13,284 cells before placement. Its current RTL, with the waiting verdicts and settle events (34,272 cells, 4,714 flops), was laid out once, at 40 % utilisation with 2 threads: the first global route had no overflow and the timing repair after it met hold and left -7.4 ps of setup slack at WC on the `entry` to `malformed_event` path, which crosses the block without a flop; the global route after the repair then stopped with routing congestion too high (GRT-0232), so that layout has no sign-off figures (Synthesis and timing, Block layouts). The dzh_host order log and slow-path port blocks meet it with their one macro each placed by the flow, whose clock tree balances that macro against the flops. The dzh_feed line buffer block met it on the line RTL before the verdict fix of design review row 43, at 33,580 cells, with its seven macros placed by the flow and the flow's clock tree, which reached a record RAM macro 430.9 ps after the clock input at WC against 265.6 ps at a flop, so 3,301 hold buffers were placed after the clock tree. No layout of its current RTL meets sign-off (see Layout of the dzh_feed line buffer block on the current RTL). The dzh_book bank and the dzh_risk instrument bank now have their macros in columns beside their flops with one clock tree, which brings the macro clock pins to the latency of the flops, but neither has reached sign-off: the book bank left 5,985 violations after the first pass of detailed route in each of two attempts (the second resumed from its global route and took 90 minutes for that pass on four threads of a loaded machine) and was stopped in the first optimization pass, and the risk bank misses setup by 51.7 ps at WC and hold by 7.0 ps at BC after the clock tree, both because nearly every input needs a hold buffer chain. The dzh_ord session queue block stopped in clock tree synthesis at the 40 % hold buffer budget with 110.8 ps of hold missing. The dzh_book hash lookup block stopped in clock tree synthesis in both of its runs. On the flow's floorplan its 24 macros spread over a die of 454 um and setup was missed by 2,964.5 ps. With the macros in columns and one tree, as in the banks, the macro clock pins were reached about 420 ps after the flops, and the repair reached the 40 % budget with 534.9 ps of hold missing. The flow's own clock tree arguments on the columns bring the macros and flops within about 100 ps of each other, but have not been run through layout. The other blocks have not been laid out, five are over 30,000 cells (`u_feed.u_tbl` 66,084), and the unit-level logic of dzh_book, dzh_trig and dzh_host, dzh_risk_instr without its banks, dzh_risk_check, the order ports of dzh_ord and its host frame storage have no block. A block sees its neighbours only through port delays, so paths between blocks are not signed off by the block layouts. |
+| Layout of every block | Plain `make pnr` lays out the 76 blocks of `syn/pnr_blocks.txt` and fails, because most of them have no layout that meets sign-off. The list covers every cell of the 34 unit instances of the large build (`make pnr-check`), and only the six AND cells of the top level that form the `rx_sof` taps of dzh_ts lie outside every block. A unit of up to 40,000 cells is laid out whole (dzh_ts, and dzh_mac_rx, dzh_parse and dzh_pcs_tx for each port), and a larger one as submodule blocks and a rest block that holds the logic left when those children are cut out (Synthesis and timing, Layout blocks). One block stands for several instances only where they differ in no parameter and no tie-off, for example the four feed ports of dzh_ord, so the per-port units, the slow-path ports of dzh_host, the walker, table and rest of each dzh_feed and the four dzh_risk banks of a venue each have their own block. Sixteen blocks meet sign-off on the netlist of the current RTL: dzh_ts, dzh_mac_rx of port 0, the dzh_ord feed port block, session queue and host TX injection, the dzh_feed event queue, intake and arbiter, the dzh_trig rule evaluator of venue 0, and the dzh_host event queue, table engine, TX injection, AXI4-Lite, order log, slow-path port 0 and rest block (Measured results). These miss it: the dzh_feed walker of venue 0, whose outputs are now registered (36,252 cells), met setup and hold after global route at 30 % utilisation with its pins four tracks apart, and its detailed route was stopped by the kernel for lack of memory at 14.8 GB during the first optimization pass, with 10,394 violations after the first pass (two earlier runs of this session: at one-track pin spacing the global route overflowed beside the pins, and the RTL before the output registers missed setup by 26.1 ps after the repair at global route); the dzh_parse block of order port 4 (21,846 cells after layout) has every net routed and setup and hold slack of 345.3 and 20.1 ps at WC and 1,485.4 and 25.1 ps at BC, but 2 DRC violations; the dzh_book hash lookup met the clock tree stage with the library's hold buffers and its detailed route was stopped by the kernel for lack of memory at 9.5 GB beside other runs; the dzh_book bank and dzh_risk bank 0 met setup and hold after global route with the library's hold buffers and a clock tree that gives each leaf the two macros facing each other across a channel, and their detailed route has not been run; and the dzh_feed line buffer block (see Layout of the dzh_feed line buffer block on the current RTL). The other blocks have not been laid out on the current RTL: the FEC decoder block and the six rest blocks of dzh_pcs_rx, dzh_mac_rx of ports 1 to 5, dzh_parse of ports 0 to 3 and 5 (port 0 only on the RTL of release 1.0), dzh_pcs_tx of every port (39,531 to 39,701 cells, laid out only before RS-FEC), the dzh_feed extractor, the dzh_feed tables (66,084 cells, over 40,000 with no submodule), the walker of venue 1 and the rest blocks of dzh_feed, dzh_book and dzh_trig, the dzh_trig rule evaluator of venue 1, dzh_risk banks 1 to 3, its instrument, check and unit rest blocks and its session block, the dzh_ord order port block, session table, verdict table, templates, order log, host frame store (over 40,000 cells) and rest block, and the dzh_host reject queue and slow-path ports 1 to 5. A block sees its neighbours only through the port delays, so paths between blocks are signed off only by `make synth`, before placement. |
 | Session port fields | Nothing in hardware checks that the PORT fields of a session's TBL_SESSION and TBL_RISK_SESSION entries agree. The specification makes it a requirement on the host. |
 | Testbench drive timing | The AXI4-Lite BFM and the `send` task of the dzh_mac_rx testbench are safe from the Verilator ordering of nonblocking writes in inlined tasks only while no two writes of one signal share a time step, which holds for every test now. The stream and SerDes word counts catch a lost or doubled transfer there, while on AXI4-Lite only the BFM's handshake timeout would. |
 | RS-FEC receive without replay | Frames that touch a codeword with a nonzero syndrome are cancelled, but the reader's rewind and corrected replay are not in the RTL, so a cancelled frame is lost even when the decoder could correct it, and a frame whose start block an error destroyed is lost without a cancel. The interface specification (RS-FEC links, Codeword buffer and replay) gives the design. Of its registers only CORRECT.BYPASS is in the RTL, where it is held and read back but has no effect because there is no rewind, and REWINDS, BEHIND and OVERRUNS read as zero. The FIFO entries are not yet 16 bytes. Of it only the codeword buffer, `dzh_fec_buf` (1,024 words in rows of four in `dzh_ram_sp`), is written, with its bound checker and the proof `fec_buf_prove` of its read point and data in `make formal`. Nothing instantiates it yet, so it is in neither build's file list. A reader was written and integrated, but it lost four blocks after the start of some frames behind a corrected codeword, left bytes outside a frame after an uncorrectable codeword and returned to the fast path 7,713 and 9,688 cycles after one rewind among 64-byte and 1,500-byte frames, against the target of 2,000, so it was not merged. The replay tests of the top level (`fec_replay_*`, 11 tests) and the model that predicts the rewind and replay are in `make test`, and ten of them fail and are listed in `dv/lists/top_fec.known`. `fec_replay_resets` passes only because nothing replays. The cancel tests and `fec_symbol_errors` set CORRECT.BYPASS, so they keep checking the cancel without a replay once it is built. Review rows 40 and 41 (Dezhou-T2T design review, Review of the RS-FEC links) are therefore open, and the plan's target of no frame lost at the MAC to a correctable codeword is not met. dzh_feed keeps 16 settle slots per line for records written to its record RAM while waiting, about 10 being the most that a 25G port can have waiting, and treats a record that finds them full as cancelled. A bound checker assertion shows that no test fills them, and no test drives that case. |
@@ -298,6 +300,6 @@ Each line gives the issue and its reason. Failing tests are listed in `dv/lists/
 | RS-FEC long runs and layout | Of the 10,000-trigger runs of `dv/lists/long/top_fec_long.tests` (`make test-long`), those with a 25G FEC order port gave the figures in Measured results. The FEC feed runs and line rate with 20,000 frames per port in FEC mode have not been run. With the RS-FEC receive path dzh_pcs_rx has 53,677 cells, over the size of one layout run here, and the layouts of dzh_pcs_rx and dzh_pcs_tx in Measured results were made on the RTL of release 1.0, before FEC. The FEC block of dzh_pcs_tx, `g_port[0].u_pcs_tx.g_fec.u_fec` (`syn/synth.py --block 'dzh_pcs_tx_fec$dzh_t2t.g_port[0].u_pcs_tx.g_fec.u_fec'`, 1,215.7 ps before placement), was taken into `make pnr PNR_UNIT=g_port_0_u_pcs_tx_g_fec_u_fec` on two cores and was still in detailed route after 90 minutes, so it has no layout figure yet. |
 | RX BFM start prediction | For a runt of 1 or 2 bytes that lies whole in one 25G RX word behind another frame, the SerDes BFM predicts the start beat one cycle late, because it takes any end mark in the word as the end of one frame and the start of the next. `host_slow_runt_25g` takes that cycle off the expected RX timestamp of such runts, so the correction must go when the BFM is fixed. |
 | Layout of the dzh_feed line buffer block on the current RTL | A miss after four layouts of `u_feed.u_line_a` with the verdict fix of design review row 43, so the layout figures of that block in Measured results are of the RTL before the fix. Three ran on the first RTL of the fix (33,949 cells, 642.8 ps before placement): one at 40 % utilisation stopped in detailed placement with nine upsized flops that found no legal site, and two at 35 % ended global route at -22.6 ps of setup slack at WC on the `payload` to `head.valid` path through hold buffers and were stopped in detailed route. The current RTL, which gives the head's count and end from the input byte count by small compares and applies the verdicts before the head select (33,162 cells, 788.7 ps before placement, `payload` to `head.valid` 914.8 ps against 681.0 ps), met setup and hold after global route at 35 % (0.01 ps of setup slack at WC after the repair, 0.42 ps of hold). Its detailed router left 13,471 violations after the first pass and was stopped by the kernel for lack of memory at 24.3 GB with two threads during the second pass, 65 minutes into detailed route. Best figure: 0.01 ps of setup slack at WC after global route, with detailed route unfinished. A run needs a machine with more than the 24 GB of this one (Synthesis and timing, Block layouts). |
-| RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here, and the whole-design `make synth` run in Measured results predates both the constraints and the fixes of design review rows 43 and 44. |
+| RX clock crossings in layout | The crossings are timed by the constraints, met by 1,722.5 ps before placement in the large build and met at sign-off in the layout of the small build's dzh_pcs_rx. The large build's dzh_pcs_rx (55,811 cells with RS-FEC) has not been laid out with them, because it is over the size that one layout run takes here. The whole-design `make synth` run in Measured results times them on all six receive ports. |
 | Early verdict at the top level | A feed packet whose verdict comes one cycle before its first payload beat (a 12-byte payload in a merged 25G closing beat) is tested in the feed unit testbench only (`feed_first_verdict_early`). |
-| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. The layout of the blocks of dzh_feed, dzh_book, dzh_risk, dzh_ord and dzh_host other than those given under Layout of the large units, and of dzh_parse on the current RTL, which synthesizes to another netlist than the RTL of its layout (Synthesis and timing, Layouts and the current RTL). |
+| Not run | `make gate GATE_ABC=speed`, because ABC with the speed script takes many hours on the small build, so the gate-level runs use the fast mapping. Plain `make pnr` as a whole, and the layouts listed as not run under Layout of every block. |
